@@ -1,0 +1,166 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it,
+working concrete cases through it. A second reading of the plan added cases
+R14 to R19. Each row gives the failing case, its severity, the fix now in the
+specification or the reason for none, and the test or run that covers it.
+Where the test does not exist yet, the row says so, and the case is in the
+top-level test plan (``dv/top/test_plan.rst``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - R1
+     - A cancel, replace or duplicate new order right behind its new order
+       reads the index before the new order's key is written, and is
+       decided against a missing order.
+     - high
+     - Young-order match window. The base is the live index order, or else
+       the accepted young match, known by stage 19 because transactions of
+       one session are at least three cycles apart.
+     - ``order`` unit test cases at 3 and 8 cycles; top-level case planned
+   * - R2
+     - Mass-cancel steps meet venue busy or venue down and are lost.
+     - high
+     - A step is granted only with a credit reserved for its venue, 4
+       records of every FIFO are held for cancels, and steps go out whatever
+       the link state.
+     - Not built yet (mass cancel); top-level case planned
+   * - R3
+     - The mass-cancel walk follows the links of a removed or reused slot,
+       or starts before the last insert is linked.
+     - high
+     - The walk starts after the disconnect's kill has passed the list
+       pipeline, removal leaves the removed order's links alone, steps carry
+       slot and generation, and a reused slot restarts the walk.
+     - Not built yet (mass cancel)
+   * - R4
+     - A replace is accepted, the venue fills the whole order, then rejects
+       the replace. The extra reserve stays held for good.
+     - high
+     - Any report that ends an order releases its whole reservation,
+       including a pending extra.
+     - ``order`` unit test; ``model`` self-test; top-level case planned
+   * - R5
+     - 100 at 20 replaced by 300 at 10, a fill of 50 before the ack. The ack
+       settles above what was held.
+     - medium
+     - No change. Releasing fills at a price that depends on a pending
+       replace would put arithmetic behind an undecided replace. The
+       increase is applied without a limit check, and the specification
+       says so.
+     - ``model`` self-test; top-level case planned
+   * - R6
+     - The client-ID index overflows below 131,072 live orders with 2 x
+       32,768 buckets of 4 ways.
+     - high
+     - 2 x 16,384 buckets of 8 ways and the reason order index full.
+     - ``order`` unit churn test; top-level churn planned
+   * - R7
+     - A single-choice position hash rejects too many new keys at a quarter
+       load.
+     - medium
+     - Two candidate buckets of 4 ways, placement rule in the
+       specification.
+     - ``position`` unit bucket-full case
+   * - R8
+     - An order in the first cycle after the init sweep meets undefined
+       tables, and a pre-reset fill lands on a new order with a reused
+       handle.
+     - high
+     - The gate leaves reset closed, gate closed outranks every
+       table-driven reason, and handles carry a host-written epoch.
+     - Top-level reset case planned
+   * - R9
+     - Feed updates, kill writes, credit returns and ring pointer writes
+       change outcomes by cycle timing that a serial model cannot see.
+     - high
+     - Every outside event has a sequence point *c* + *k*, fixed per event
+       type in the specification, and the audit record carries the
+       sequencing cycle.
+     - ``instrument`` (feed), ``account`` (kill), ``egress`` (credit),
+       ``audit`` (consumer, clear) unit tests; top-level cases planned
+   * - R10
+     - Venue busy is routine when every venue port runs at its limit.
+     - medium
+     - FIFOs of 32 records, venue busy an ordinary sequenced outcome.
+     - Throughput test planned (prints the venue-busy rate)
+   * - R11
+     - Account, group and firm sums in one array need three accesses per
+       transaction. Kill bits, link updates and a threaded free list
+       likewise.
+     - medium
+     - One array per level, kill bits in flops, separate next and prev
+       RAMs, a free-list stack of its own with prefetched slots.
+     - ``position`` and ``order`` unit tests at full rate
+   * - R12
+     - The replace increase and the headroom compare are two wide carry
+       chains in D-1.
+     - medium
+     - Headroom formed at stage 19, D-1 holds one carry-save step and one
+       compare.
+     - ``make synth`` planned
+   * - R13
+     - A replace right behind a fill or a replace ack prices against a stale
+       filled quantity.
+     - low
+     - Every transaction that reads an order takes stage E's newest value.
+     - ``order`` unit test (fill then replace, ack then replace)
+   * - R14
+     - A commit moves account 7 from group 1 to group 2 while an order of it
+       is live. The cancel releases 1,000 from group 2, and group 1 keeps
+       1,000 for good. A multiplier change releases the wrong notional.
+     - high
+     - Group, firm and M9 are stored in the order when it is accepted, and
+       every later reservation, settlement and release uses them.
+     - ``model`` self-test; top-level case planned
+   * - R15
+     - A rejected duplicate new order sits between a live order and a cancel
+       for it. The cancel takes the duplicate as its youngest match and is
+       rejected as unknown order, and a replace prices against the
+       duplicate.
+     - high
+     - A live index order at E is the base and overrides young matches.
+       Otherwise the base is the young match that was accepted, which is
+       known by stage 19.
+     - ``order`` unit test; top-level case planned
+   * - R16
+     - The venue refuses a cancel. With no cancel-reject report the order
+       stays cancel-pending, and cannot be cancelled again or reached by a
+       mass-cancel walk.
+     - medium
+     - Report type 0x27 cancel reject clears cancel-pending and leaves the
+       order and its reservation. The order is eligible for the next
+       mass-cancel pass.
+     - ``order`` unit test; ``model`` self-test
+   * - R17
+     - One venue is down with its FIFO full. The mass-cancel walk waits for
+       its credit and never cancels the session's orders on venues that are
+       up.
+     - high
+     - An order whose venue has no free credit is skipped, and the walk
+       repeats passes until nothing eligible is left.
+     - Not built yet (mass cancel); top-level case planned
+   * - R18
+     - A full audit ring stops the sequencer, so reports, cancels and
+       mass-cancel steps stop too.
+     - high
+     - Ring space is claimed at sequencing. A full ring drops the record,
+       counts it and fails the gate closed, and the pipeline keeps going.
+       The sequencer waits only for its on-chip audit buffer.
+     - ``audit`` unit test; top-level case planned
+   * - R19
+     - A replace to total 60 is pending, the venue fills 60, then acks. The
+       order stays live with nothing remaining, or wraps to a huge
+       reservation when more was filled.
+     - medium
+     - A replace ack with *T'* - *F* <= 0 ends the order and releases its
+       whole reservation.
+     - ``order`` unit test; ``model`` self-test

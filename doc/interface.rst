@@ -1,0 +1,1253 @@
+Warpath-PTR interface specification
+===================================
+
+Warpath-PTR is an inline pre-trade risk gate. Strategy engines send orders,
+cancels and cancel-replaces to it as 64-byte records, venues send execution
+reports back through it, and the gate decides every record at a fixed
+latency. An accepted strategy record leaves on the venue port it names, and a
+rejected one returns to its strategy as a response record with one reason.
+
+The gate behaves exactly like a serial machine that takes one transaction at
+a time in sequence-number order. Everything below is written for that serial
+machine. The pipeline is not visible at the ports except through the fixed
+latency and the sequence points of outside events.
+
+All ports are synchronous to ``clk`` (384 MHz). There is one clock domain.
+
+Clock, reset and initialization
+-------------------------------
+
+``rst_n`` is an asynchronous active-low reset. It is synchronized by two
+flops. If ``rst_n`` is sampled high at rising edge *e*, the internal reset is
+released at edge *e* + 1, and the cycle that begins at edge *e* + 1 has cycle
+count 0. The cycle count then increments every cycle. It is 64 bits wide.
+
+After release the gate clears the valid bits of its hashed and per-instrument
+structures in an init sweep of 4,096 cycles. No port accepts a transfer before
+cycle count 4,096: every TREADY, ``feed_ready``, and every AXI ready signal
+is low until then. The first cycle with count 4,096 can accept a transfer on
+every port.
+
+A reset clears all gate state. After it there are no live orders, every
+position and level sum is zero, kill bits, disconnects and fail-closed are
+clear, the sequence number restarts at 0, ring counters are 0, and every
+register holds its reset value. The configuration banks (instrument, tick,
+account, group and firm tables) are undefined after reset, so the gate comes
+out of reset closed. Orders and replaces are rejected as gate closed until
+the host has loaded a bank, committed it and set ``CONTROL.gate_open``.
+
+There is one clock domain and one reset, so no part of the gate is reset
+alone.
+
+Ports
+-----
+
+AXI4-Stream ports carry 64-bit beats. A record is 8 beats with TLAST on the
+eighth. Beat 0 travels first and holds bits [63:0] of the record. TKEEP and
+TSTRB are not used.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 10 52
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``clk``
+     - in
+     - 1
+     - Clock, 384 MHz
+   * - ``rst_n``
+     - in
+     - 1
+     - Asynchronous active-low reset
+   * - ``s_strategy_tdata[p]``, ``_tvalid``, ``_tready``, ``_tlast``
+     - in
+     - 64
+     - Strategy record ingress, ports p = 0..7 (session p)
+   * - ``m_response_tdata[p]``, ``_tvalid``, ``_tready``, ``_tlast``
+     - out
+     - 64
+     - Response records to strategy port p
+   * - ``m_venue_tdata[v]``, ``_tvalid``, ``_tready``, ``_tlast``
+     - out
+     - 64
+     - Venue records to venue v = 0..7
+   * - ``s_report_tdata[v]``, ``_tvalid``, ``_tready``, ``_tlast``
+     - in
+     - 64
+     - Execution reports from venue v
+   * - ``strategy_link_up``
+     - in
+     - 8
+     - Session p is connected while bit p is high
+   * - ``venue_link_up``
+     - in
+     - 8
+     - Venue v is up while bit v is high
+   * - ``feed_valid``, ``feed_ready``
+     - in, out
+     - 1
+     - Reference-price update handshake
+   * - ``feed_instrument``
+     - in
+     - 16
+     - Instrument of the update
+   * - ``feed_price``
+     - in
+     - 64
+     - Reference price, signed, in the instrument's price units
+   * - ``ptp_time``
+     - in
+     - 64
+     - PTP time of day in ns
+   * - ``s_axil_*``
+     - slave
+     - 32
+     - AXI4-Lite control port, 12-bit byte address
+   * - ``s_axi_load_*``
+     - slave
+     - 64
+     - AXI4 bulk-load port, 32-bit address, 4-bit ID
+   * - ``m_axi_audit_*``
+     - master
+     - 512
+     - AXI4 audit ring writes, 64-bit address, write channels only
+   * - ``irq``
+     - out
+     - 1
+     - Level interrupt, ``|(IRQ_STATUS & IRQ_ENABLE)``
+
+The AXI4 audit master has only AW, W and B channels. It uses ID 0, INCR
+bursts, AWSIZE 6 (64-byte beats) and AWCACHE 0011.
+
+The signal names of the bus ports are these. Stream ports are packed arrays
+indexed by port number (``s_strategy_tdata[p]`` is ``[7:0][63:0]``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Port
+     - Signals
+   * - Streams
+     - ``s_strategy_``, ``m_response_``, ``m_venue_``, ``s_report_`` each
+       with ``tdata``, ``tvalid``, ``tready``, ``tlast``
+   * - AXI4-Lite
+     - ``s_axil_awaddr[11:0]``, ``awvalid``, ``awready``, ``wdata[31:0]``,
+       ``wstrb[3:0]``, ``wvalid``, ``wready``, ``bresp[1:0]``, ``bvalid``,
+       ``bready``, ``araddr[11:0]``, ``arvalid``, ``arready``,
+       ``rdata[31:0]``, ``rresp[1:0]``, ``rvalid``, ``rready``
+   * - AXI4 load
+     - ``s_axi_load_awid[3:0]``, ``awaddr[31:0]``, ``awlen[7:0]``,
+       ``awsize[2:0]``, ``awburst[1:0]``, ``awvalid``, ``awready``,
+       ``wdata[63:0]``, ``wstrb[7:0]``, ``wlast``, ``wvalid``, ``wready``,
+       ``bid[3:0]``, ``bresp[1:0]``, ``bvalid``, ``bready``,
+       ``arid[3:0]``, ``araddr[31:0]``, ``arlen[7:0]``, ``arsize[2:0]``,
+       ``arburst[1:0]``, ``arvalid``, ``arready``, ``rid[3:0]``,
+       ``rdata[63:0]``, ``rresp[1:0]``, ``rlast``, ``rvalid``, ``rready``
+   * - AXI4 audit
+     - ``m_axi_audit_awid[3:0]``, ``awaddr[63:0]``, ``awlen[7:0]``,
+       ``awsize[2:0]``, ``awburst[1:0]``, ``awcache[3:0]``, ``awvalid``,
+       ``awready``, ``wdata[511:0]``, ``wstrb[63:0]``, ``wlast``,
+       ``wvalid``, ``wready``, ``bid[3:0]``, ``bresp[1:0]``, ``bvalid``,
+       ``bready``
+
+The load slave accepts one write burst and one read burst at a time, and
+answers in order. Byte *n* of a 64-byte audit beat is ``wdata[8n+7:8n]``,
+so the record at an even ring index fills ``wdata[255:0]``.
+
+Records
+-------
+
+Header word
+~~~~~~~~~~~
+
+Beat 0 of every strategy, report and venue record is a header word.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 25 60
+
+   * - Bits
+     - Field
+     - Meaning
+   * - [7:0]
+     - type
+     - Record type code
+   * - [8]
+     - side
+     - 0 buy, 1 sell
+   * - [15:9]
+     - reserved
+     - Zero
+   * - [18:16]
+     - session
+     - Venue records only, zero elsewhere
+   * - [23:19]
+     - reserved
+     - Zero
+   * - [26:24]
+     - venue
+     - Venue number
+   * - [31:27]
+     - reserved
+     - Zero
+   * - [47:32]
+     - instrument
+     - Instrument number
+   * - [59:48]
+     - account
+     - Account number
+   * - [63:60]
+     - reserved
+     - Zero
+
+Type codes are 0x01 new order, 0x02 cancel, 0x03 cancel-replace (strategy),
+0x21 new-order ack, 0x22 replace ack, 0x23 replace reject, 0x24 fill, 0x25
+canceled, 0x26 rejected, 0x27 cancel reject (reports), 0x41 new order, 0x42
+cancel, 0x43 replace (venue records) and 0x81 reject (response). The audit
+log also uses 0x61 for a mass-cancel step and 0x62 for an exposure query.
+
+Strategy records
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 30 60
+
+   * - Beat
+     - New order (0x01)
+     - Cancel (0x02) and cancel-replace (0x03)
+   * - 0
+     - Header: side, venue, instrument, account
+     - Header: side, venue, instrument, account of the order
+   * - 1
+     - Client order ID
+     - Client order ID of the order
+   * - 2
+     - Price, signed
+     - Cancel: zero. Replace: new price
+   * - 3
+     - [39:0] quantity, [63:40] zero
+     - Cancel: zero. Replace: [39:0] new total quantity
+   * - 4
+     - Tag, opaque to the gate
+     - Tag
+   * - 5 to 7
+     - Zero
+     - Zero
+
+A strategy record is malformed when its type is not 0x01, 0x02 or 0x03,
+when a reserved field or a zero beat is non-zero, when a new order or
+replace has quantity zero, or when TLAST is not on the eighth beat. A record
+ends at TLAST or at its eighth beat, whichever comes first. If the eighth
+beat has no TLAST, the record is malformed and the beats that follow are
+discarded up to and including the next TLAST. Discarded beats produce no
+transaction. A malformed record is a transaction of its own and is rejected
+as malformed.
+
+A cancel and a replace name their order by session and client order ID.
+Their header must repeat the order's account, instrument, side and venue.
+A replace cannot change them.
+
+Execution reports
+~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Beat
+     - Report (0x21 to 0x27)
+   * - 0
+     - Header: type, instrument and account echoed from the order; side,
+       session and venue zero
+   * - 1
+     - Order handle, as the gate sent it
+   * - 2
+     - Fill price (fills, informational, not checked)
+   * - 3
+     - [39:0] fill quantity for a fill, zero for other types
+   * - 4
+     - Venue execution ID, opaque
+   * - 5 to 7
+     - Zero
+
+A report is malformed when its type is not one of 0x21 to 0x27, a reserved
+field is non-zero, a fill has quantity zero, another type has a non-zero
+quantity, or TLAST is misplaced (same rule as strategy records). The venue of
+a report is the number of the port it arrived on.
+
+The order handle is 64 bits.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Bits
+     - Field
+   * - [16:0]
+     - Slot of the order, 0 to 131,071
+   * - [31:17]
+     - Zero
+   * - [47:32]
+     - Generation of the slot
+   * - [63:48]
+     - Handle epoch (``EPOCH`` register when the order was accepted)
+
+Venue records
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Beat
+     - Venue record (0x41 new order, 0x42 cancel, 0x43 replace)
+   * - 0
+     - Header: type, side, session, venue, instrument, account of the order
+   * - 1
+     - Order handle
+   * - 2
+     - New order: price. Replace: new price. Cancel: zero
+   * - 3
+     - New order: quantity. Replace: new total quantity. Cancel: zero
+   * - 4
+     - Client order ID
+   * - 5
+     - Gate sequence number of the transaction
+   * - 6
+     - Tag of the strategy record (zero for a mass-cancel step)
+   * - 7
+     - Zero
+
+Response records
+~~~~~~~~~~~~~~~~
+
+Every rejected strategy record produces one response record on its own
+port. Accepted records produce none.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Beat
+     - Response (0x81)
+   * - 0
+     - [7:0] 0x81, [15:8] reason code, [23:16] type field of the rejected
+       record as received, rest zero
+   * - 1
+     - Client order ID as received (zero if the record ended before beat 1)
+   * - 2
+     - Gate sequence number
+   * - 3
+     - PTP time stamp of the transaction
+   * - 4
+     - Tag as received (zero if the record ended before beat 4)
+   * - 5 to 7
+     - Zero
+
+Sequencing
+----------
+
+Every record that the ingress ports assemble, every mass-cancel step and
+every exposure query becomes one transaction. The sequencer issues at most one
+transaction per cycle, gives it the next 64-bit sequence number (starting at
+0 after reset), and stamps it with its sequencing cycle (the cycle count of
+the cycle in which it is issued), the value of ``ptp_time`` in that cycle,
+and the active bank bit.
+
+Arbitration picks the transaction of each cycle from three classes: reports
+first, then internal requests (mass-cancel steps, then exposure queries),
+then strategy records. Ports rotate round robin within the report class and
+within the strategy class. A strategy port is not granted in the two cycles
+after its own grant. While a non-report record waits, at most
+``ARB_REPORT_RUN`` consecutive report grants are made (0 counts as 1), and
+then one non-report is granted. The sequencer issues nothing in a cycle only
+when no record is waiting or when the audit buffer has no free entry (the
+audit buffer fills only when the audit memory holds off writes).
+
+Order state
+-----------
+
+A live order has these fields: session, client order ID, account, group,
+firm, instrument, side, venue, multiplier M9, acknowledged price *p*,
+acknowledged total quantity *T*, filled quantity *F*, cancel-pending,
+replace-pending with the pending new price *p'* and new total *T'*, the extra
+reserve *Xq* and *Xn*, and its handle.
+
+Group, firm and M9 are taken from the tables when the new order is accepted
+and kept for the life of the order, so a later commit never changes what the
+order reserved or where. The remaining quantity is *R* = *T* - *F*, and a live
+order always has *R* > 0.
+
+Notional is |price| x quantity x M9, where M9 = multiplier x 10^(exponent + 9)
+is computed by the gate when an instrument entry is loaded. This counts
+10^-9 currency units exactly for every exponent from -9 to 0. We write
+N(*x*, *q*) = |*x*| x *q* x M9.
+
+The order's reservation is *R* + *Xq* in quantity, on its side of its
+position entry, and N(*p*, *R*) + *Xn* in notional, on each of its account,
+group and firm. *Xq* and *Xn* are zero unless a replace is pending.
+
+Transactions
+------------
+
+New order
+~~~~~~~~~
+
+A new order is checked as the reason table below gives. If it is accepted:
+
+- a free slot is taken (any free slot, the choice is free) and the handle is
+  the slot, its generation and the current ``EPOCH``;
+- the key (session, client order ID) is inserted into the client-ID index;
+- the position entry for (account, instrument) is created if it does not
+  exist, and *T* is added to its open buy or open sell quantity;
+- N(price, *T*) is added to the open notional of the account and of the
+  account entry's group and firm;
+- a session and an account rate token are taken;
+- an egress credit of the venue is taken and a venue new-order record is
+  sent.
+
+Cancel
+~~~~~~
+
+A cancel finds the live order with its session and client order ID. If it
+is accepted, the order becomes cancel-pending, an egress credit is taken and
+a venue cancel record is sent. A cancel changes no reservation. The order
+ends only when the venue's canceled report arrives. Cancels are never blocked
+by kill, disconnect, gate closed or fail-closed.
+
+Cancel-replace
+~~~~~~~~~~~~~~
+
+A replace finds its order like a cancel and is checked on its change in
+exposure. Let *R'* = *T'* - *F* be the new remaining quantity. The order's
+notional for the order checks is N'(*p'*, *R'*), where N' uses the M9 of the
+instrument entry in the replace's own bank. The current reservation N(*p*,
+*R*) uses the order's stored M9. The increase is *Xq* = max(0, *R'* - *R*)
+and *Xn* = max(0, N'(*p'*, *R'*) - N(*p*, *R*)). The two M9 values differ
+only when a commit has changed the instrument's multiplier since the order
+was accepted. If the replace is accepted:
+
+- the order becomes replace-pending and keeps *p'*, *T'*, *Xq* and *Xn*;
+- *Xq* is added to the open quantity of its side and *Xn* to the open
+  notional of the order's account, group and firm;
+- rate tokens and an egress credit are taken and a venue replace record is
+  sent.
+
+The order keeps its acknowledged price and quantity until the venue answers.
+A second replace while one is pending is rejected as replace pending.
+
+Reports
+~~~~~~~
+
+A report is checked in this order, and the first failing rule discards it.
+A discarded report changes nothing, is counted and is logged with the
+outcome code given.
+
+#. Malformed: outcome 1.
+#. The handle's epoch differs from ``EPOCH``: outcome 0x41.
+#. The slot holds no live order, its generation differs, or the order's new
+   order was sequenced fewer than 24 cycles before the report: outcome 0x40.
+   A venue learns a handle only from the venue record, which leaves at least
+   24 cycles after sequencing, so a working venue never meets the last case.
+#. The echoed account or instrument, or the report's venue, differs from the
+   order's: outcome 0x42.
+#. Replace ack or replace reject with no replace pending, or cancel reject
+   with no cancel pending: outcome 0x43.
+
+Otherwise the report is applied (outcome 0, or 0x44 for an overfill):
+
+- New-order ack changes nothing.
+- Fill of *f*. The net position of (account, instrument) moves by +*f* for a
+  buy and -*f* for a sell, and *F* grows by *f*. If *f* < *R*, the
+  reservation falls by *f* in quantity and by N(*p*, *f*) in notional (the
+  fill releases at the acknowledged price, also while a replace is
+  pending). If *f* >= *R*, the order ends. A fill with *f* > *R* is an
+  overfill: it is counted and moves the net position by the whole fill.
+- Replace ack. With *R'* = *T'* - *F* (which may be zero or negative after
+  fills while pending): if *R'* <= 0 the order ends. Otherwise *p* = *p'*,
+  *T* = *T'*, the pending state clears, and the reservation becomes *R'* in
+  quantity and N(*p'*, *R'*) in notional, with the order's stored M9. The change, up or down, is
+  applied to the position entry and the three levels with no limit check,
+  because the order is already live at the venue. It can be an increase
+  when fills at a higher price arrived before the ack of a cheaper, larger
+  replace.
+- Replace reject. The pending state clears and *Xq* and *Xn* are released.
+- Canceled and rejected. The order ends.
+- Cancel reject. Cancel-pending clears. The order stays live with its
+  reservation, and it can be cancelled again.
+
+When an order ends, its whole reservation (*R* + *Xq* and
+N(*p*, *R*) + *Xn*, as they were before the report) is released, its key is
+removed from the index, and its slot is freed with its generation
+incremented (16 bits, wrapping). A position entry whose open buy, open sell
+and net position are all zero after a report is freed.
+
+Exposure query
+~~~~~~~~~~~~~~
+
+The host writes ``QUERY_KEY`` and then ``QUERY_START``. The query becomes a
+transaction of its own in the internal class, is logged, and returns, as of
+its place in the sequence, the position entry of (account, instrument)
+(found, open buy, open sell, net) and the open notional of the account and
+of the account entry's group and firm in the query's bank. A start while a
+query is busy is ignored.
+
+Mass cancel and cancel-on-disconnect
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+When a session disconnects, every live order of that session whose account
+has ``cancel_on_disconnect`` set is cancelled. The host can also cancel every
+live order of a session, optionally only those of one account, through
+``MASS_CANCEL``.
+
+The gate walks the session's list of live orders. Each step is a
+transaction of type 0x61 from the internal class that names one order by
+slot and generation. A step for an order that is live, has that generation,
+belongs to the session and is not cancel-pending is accepted exactly like a
+strategy cancel (the venue cancel carries tag 0). Any other step is logged
+with outcome 0x45 and changes nothing. A step is granted only with an
+egress credit already reserved for its venue, so it never meets venue busy,
+and it is sent whatever the venue's link state. An order whose venue has no
+credit free is skipped, and the walk goes on with the next order.
+The walk repeats passes over the list until a pass finds no order left that
+is live, eligible and not cancel-pending. An order whose cancel was refused
+by a cancel reject is eligible again. ``MASS_CANCEL_STATUS.busy`` is high
+from the request (or the disconnect's sequence point) until the walk ends.
+
+Mass cancel and cancel-on-disconnect are specified here but not built yet.
+
+Checks and reasons
+------------------
+
+Each rejected strategy record carries one reason, the one with the lowest
+code among those raised. The code is the priority. A column lists the
+transaction types the check applies to (N new order, R replace, C cancel).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 22 8 64
+
+   * - Code
+     - Reason
+     - Applies
+     - Raised when
+   * - 1
+     - Malformed
+     - N R C
+     - The record is malformed
+   * - 2
+     - Gate closed
+     - N R
+     - ``CONTROL.gate_open`` is clear
+   * - 3
+     - Session not permitted
+     - N R
+     - Bit *session* of the account entry's ``session_mask`` is clear
+   * - 4
+     - Kill or disconnect
+     - N R
+     - The global kill, the kill of the account, or of the group or firm
+       (the account entry's for a new order, the order's own for a replace
+       of a live order), is set, or the session is disconnected
+   * - 5
+     - Instrument state
+     - N R
+     - The instrument's trading state is not open
+   * - 6
+     - Venue not allowed
+     - N R
+     - Bit *venue* of the instrument's ``venue_mask`` is clear
+   * - 7
+     - Venue down
+     - N R C
+     - ``venue_link_up`` of the record's venue is low
+   * - 8
+     - Duplicate client order ID
+     - N
+     - A live order has the same session and client order ID
+   * - 9
+     - Unknown order
+     - R C
+     - No live order has this session and client order ID, or its account,
+       instrument, side or venue differs from the record's
+   * - 10
+     - Cancel pending
+     - R C
+     - The order is cancel-pending
+   * - 11
+     - Replace pending
+     - R
+     - The order is replace-pending
+   * - 12
+     - Lot
+     - N R
+     - The quantity (new total for a replace) fails the lot divisibility
+       check
+   * - 13
+     - Quantity limit
+     - N R
+     - The quantity exceeds the instrument's maximum or the maximum order
+       quantity of the account, group or firm, or a replace's new total is
+       not above *F*
+   * - 14
+     - Tick
+     - N R
+     - No tick band holds the price, or the price fails that band's tick
+       divisibility check
+   * - 15
+     - Collar
+     - N R
+     - Outside the collar around a valid reference price
+   * - 16
+     - Stale reference
+     - N R
+     - No reference price since reset, or it is older than the threshold
+   * - 17
+     - Notional overflow
+     - N R
+     - The order's notional in 10^-4 units, rounded up, exceeds 2^128 - 1
+   * - 18
+     - Order notional limit
+     - N R
+     - The order's notional exceeds the maximum order notional of the
+       account, group or firm
+   * - 19
+     - Rate limit
+     - N R
+     - The session's or the account's token bucket does not conform
+   * - 20
+     - Position limit
+     - N R
+     - The quantity increase would take the long or short position past its
+       limit
+   * - 21
+     - Account open-notional limit
+     - N R
+     - The notional increase would take the account past its open limit
+   * - 22
+     - Group open-notional limit
+     - N R
+     - Likewise for the group
+   * - 23
+     - Firm open-notional limit
+     - N R
+     - Likewise for the firm
+   * - 24
+     - Position bucket full
+     - N
+     - The position entry does not exist and both candidate buckets are full
+   * - 25
+     - Order index full
+     - N
+     - Both candidate buckets of the client-ID index are full
+   * - 26
+     - Order table full
+     - N
+     - 131,072 orders are live
+   * - 27
+     - Venue busy
+     - N R C
+     - The venue's free egress credits are not above the cancel reserve (new
+       order, replace) or are zero (cancel)
+   * - 28
+     - Audit fail-closed
+     - N R
+     - The audit ring has failed closed
+
+Gate closed ranks above the table-driven checks because the configuration
+banks are undefined until the host first commits. The checks of a replace use
+the account and instrument entries of its own bank, and the order's stored
+group and firm.
+
+Arithmetic rules
+~~~~~~~~~~~~~~~~
+
+Prices are signed 64-bit integers in units of 10^exponent currency units.
+Quantities are 40-bit, multipliers 32-bit, and limits 96-bit in 10^-4
+currency units. The order's notional *N* is N(price, quantity) for a new
+order and N'(*p'*, *R'*) for a replace, computed exactly. A limit *L* is
+compared with *N* as *L* x 10^5, which is exact.
+
+- Notional overflow: *N* > (2^128 - 1) x 10^5.
+- Order notional limit: *N* > *L* x 10^5 for the ``max_order_notional`` *L*
+  of the account, group or firm.
+- Divisibility. The host gives every tick and lot size *d* as a shift *s*, an
+  inverse and a bound (formulas below). A value *x* passes when its low *s*
+  bits are zero and ((*x* >> *s*) x inverse) mod 2^64 <= bound. The lot
+  check takes *x* = the quantity. The tick check takes *x* = |price|. The
+  gate applies this formula to the fields it holds, whatever they are.
+- Tick band. The band is the highest band number *b* (0 to 7) of the
+  instrument's tick table whose ``floor`` is at or below the price (signed).
+  If there is none, the tick check fails.
+- Collar. With reference *r* and *d* = |price - *r*|, the order is outside
+  the collar when *d* x 10^4 > |*r*| x ``collar_bp`` and *d* >
+  ``collar_min_width``. The check is skipped when there is no valid
+  reference (the stale check then fails). It works for negative prices and
+  references.
+- Staleness. With the transaction's PTP stamp *t* and the reference's
+  arrival time *a*, the reference is stale when (*t* - *a*) mod 2^64 >
+  ``stale_threshold`` (ns). Equal to the threshold is not stale.
+
+Limits
+~~~~~~
+
+Every level sum and position is kept exactly. The open notional of an
+account, group or firm is the sum of the notional reservations of its live
+orders, in 10^-9 units and 128 bits. It saturates at 2^128 - 1 on an
+increase and stops at zero on a decrease.
+
+A limit check applies only to a positive increase. For a new order the
+increases are *Δq* = quantity and *Δn* = *N*. For a replace they are *Xq*
+and *Xn*.
+
+- Position limit, buy: net + open buy + *Δq* > ``long_limit``. Sell: open sell
+  + *Δq* - net > ``short_limit``. Computed exactly in signed arithmetic. A
+  missing position entry counts as zero.
+- Open-notional limit of a level: open + *Δn* > *L* x 10^5 for the level's
+  ``open_limit`` *L*.
+
+The net position is a 64-bit two's-complement value. Open buy and open sell
+are 64-bit.
+
+Rate limiter
+~~~~~~~~~~~~
+
+Each session and each account has a token bucket in virtual-scheduling form
+with emission interval *I* (cycles) and burst *B*, and a theoretical arrival
+time TAT that is 0 after reset. For a transaction sequenced in cycle *t*
+the bucket conforms when TAT <= *t* + (*B* - 1) x *I*. A new order or replace
+that is accepted sets TAT = max(TAT, *t*) + *I* in both buckets. A bucket with
+*I* = 0 always conforms. *B* = 0 counts as 1. Session buckets take *I* and
+*B* from ``SESSION_RATE_INTERVAL`` and ``SESSION_RATE_BURST`` (reset 0, so
+disabled), account buckets from the account entry. Cancels and reports take
+no token.
+
+The rate limiter is specified here but not built yet.
+
+Kill, disconnect, gate closed and fail-closed
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Kill bits exist for the whole gate, every firm, group and account. They are
+set and cleared through ``KILL`` and are clear after reset. A session is
+disconnected while its ``strategy_link_up`` bit is low. A set kill or a
+disconnect rejects new orders and replaces from its sequence point on,
+including those already in the pipeline, so every order decided 4 or more
+cycles after the write or the link change is rejected. Cancels and reports
+are never blocked.
+
+Client-ID index and position store
+----------------------------------
+
+Both are hash tables with two candidate buckets per key, one in each of two
+tables. The hash is CRC-32C (Castagnoli polynomial 0x1EDC6F41, reflected,
+initial value 0xFFFFFFFF, final XOR 0xFFFFFFFF, check value 0xE3069283 for
+"123456789") over the key bytes, byte 0 first.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 20 20
+
+   * - Table
+     - Key bytes
+     - Bucket in table 0
+     - Bucket in table 1
+   * - Client-ID index, 2 x 16,384 buckets x 8 ways
+     - 9 bytes: session (byte 0), client order ID little-endian (bytes 1
+       to 8)
+     - h[13:0]
+     - h[27:14]
+   * - Position store, 2 x 32,768 buckets x 4 ways
+     - 4 bytes: account little-endian (bytes 0 and 1), instrument
+       little-endian (bytes 2 and 3)
+     - h[14:0]
+     - h[29:15]
+
+A key is looked up in both candidate buckets. A new key goes into the
+candidate bucket with fewer used ways, table 0 on a tie, and into the
+lowest-numbered free way of that bucket. When both buckets are full the key
+cannot be inserted and the order is rejected (order index full, position
+bucket full). A removed key frees its way. Keys never move.
+
+Sequence points
+---------------
+
+Every outside event is placed between two transactions. An event in cycle
+*c* applies to exactly the transactions sequenced in cycle *c* + *k* or
+later, and no earlier transaction sees it. The cycle of an event is the cycle
+of its handshake (for AXI4-Lite writes, the cycle in which AW and W are
+accepted together) or, for a level input, the first cycle in which the new
+value is present.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 10 50
+
+   * - Event
+     - *k*
+     - Effect
+   * - Feed update (``feed_valid`` and ``feed_ready``)
+     - +2
+     - Reference price and arrival time (``ptp_time`` in cycle *c*)
+   * - ``KILL`` write
+     - -19
+     - Kill bit set or cleared, checked at the decision
+   * - ``strategy_link_up`` change
+     - -19
+     - Disconnect or reconnect of the session
+   * - ``venue_link_up`` change
+     - -19
+     - Venue down or up
+   * - ``CONTROL`` write (gate open)
+     - -19
+     - Gate closed or open
+   * - Venue record leaves (TLAST beat handshake)
+     - -19
+     - One egress credit of that venue returns
+   * - ``RING_CONSUMER`` write
+     - +2
+     - Ring space
+   * - ``FAIL_CLOSED`` clear
+     - +2
+     - Fail-closed cleared
+   * - Commit taken
+     - +2
+     - Active bank switches
+   * - ``EPOCH`` write
+     - +2
+     - New handles carry it, reports are compared with it
+   * - ``SESSION_RATE_*`` write
+     - +2
+     - Session bucket parameters
+
+A negative *k* means the event reaches transactions already in the pipeline:
+with a decision stage 21 cycles after sequencing, an event in cycle *c* is
+seen by every decision made in cycle *c* + 2 or later. A commit is taken in
+the cycle given in `Shadow banks`_, and ``COMMIT_SEQ`` holds the sequence
+number of the first transaction of the new bank.
+
+Latency and stages
+------------------
+
+A strategy record whose last beat is accepted in cycle *t*, and that meets no
+other record at arbitration, is sequenced in cycle *t* + 2. Its venue record
+or its response record presents its first beat (TVALID high) in cycle
+*t* + 26, when the output port holds nothing older. The figure is the same
+for every type, outcome, exponent and operand value.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Stage
+     - Work
+   * - 0
+     - Sequence number, stamps, decode, hashes
+   * - 1 to 6
+     - Table reads: index buckets, instrument, tick table, account,
+       reference, then order storage and the account's group and firm
+   * - 7
+     - E: order state resolution, report effects forwarded to younger
+       transactions
+   * - 8 to 19
+     - Arithmetic, and reads of decision state
+   * - 20
+     - D-1: every stateful check evaluated for both outcomes of the
+       transaction ahead
+   * - 21
+     - D: decision and commit of its effects
+   * - 22, 23
+     - Reason, record formatting, output FIFO write
+   * - 24
+     - First beat on the output port (cycle *t* + 26)
+
+Egress flow control
+-------------------
+
+Each venue port has a FIFO of 32 records. A transaction that sends a venue
+record takes one credit when it is accepted, and the credit returns when the
+record's last beat leaves the port. A new order or replace needs more than 4
+free credits, and a cancel needs at least one, so 4 records are held back for
+cancels. Otherwise the transaction is rejected as venue busy. Venue busy is an
+ordinary outcome at full load.
+
+Each strategy port has 8 response slots. A strategy record's first beat is
+accepted only while the port has a free slot. The slot is returned when the
+record has been accepted, or when the last beat of its response has left the
+port. Records leave each output port in decision order, and TDATA, TLAST and
+TVALID are held while TREADY is low.
+
+Audit ring
+----------
+
+Every sequenced transaction produces one 32-byte audit record.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Bytes
+     - Field
+   * - 0 to 7
+     - Sequence number
+   * - 8 to 15
+     - Sequencing cycle
+   * - 16 to 23
+     - PTP time stamp
+   * - 24 to 31
+     - [7:0] type field of the record (raw when malformed), [15:8] reason
+       or outcome (0 accepted or applied), [20:16] source (0 to 7 strategy
+       port, 8 to 15 report port of venue 0 to 7, 16 mass cancel, 17 exposure
+       query), [21] bank, [38:22] slot, [54:39] generation, [63:55] zero
+
+The slot and generation are those of the new order for an accepted new order,
+of the matched order for a cancel or replace that found one, of the handle for
+a report or a mass-cancel step, and zero otherwise.
+
+The ring holds ``2^RING_SIZE_LOG2`` records at ``RING_BASE`` (4 KiB aligned).
+Record *i* of the ring is written at ``RING_BASE`` + (*i* mod size) x 32, two
+records to a 64-byte beat, in bursts that never cross a 4 KiB boundary or the
+end of the ring. ``RING_PRODUCER`` counts records whose write has been
+acknowledged. ``RING_CONSUMER`` is written by the host. Both are 32-bit and
+wrap.
+
+Each transaction claims a ring slot at its sequence point. The free space it
+sees is size - (claimed - consumer), where claimed counts the slots claimed so
+far. If the free space is zero the record is dropped and counted in
+``RING_DROPPED``, and the gate fails closed. Otherwise the record takes the
+next slot, and the gate fails closed if the free space after the claim is
+below ``RING_LOW_WATER``. Fail-closed rejects every later new order and
+replace as audit fail-closed. Reports, cancels and mass-cancel steps go on,
+and are logged while there is space. Fail-closed stays until the host clears
+it through ``FAIL_CLOSED``. A transaction sequenced after the clear claims
+again, so the gate fails closed again at once if space is still short.
+
+An error response on the audit master sets ``STATUS.audit_error`` and its
+interrupt. The gate keeps writing.
+
+Shadow banks
+------------
+
+The instrument, tick, account, group and firm tables are double banked. The
+host writes the shadow bank through ``s_axi_load`` and reads it back there.
+A ``COMMIT`` write requests a commit. It is taken in the first cycle in which
+no bulk-load write burst is in progress and the previous commit has drained.
+Transactions sequenced from that cycle + 2 on use the new active bank, and
+``COMMIT_SEQ`` holds the sequence number of the first of them. A commit costs
+no cycle. After the switch the former active bank is the new shadow, and
+bulk-load writes to it are held (AWREADY low) until every transaction of the
+old bank has passed its table reads. ``STATUS.commit_busy`` is high from the
+request until then. After a commit the shadow holds the previous generation
+of the tables, so software rewrites what it changed before the next partial
+update. Bank 0 is active after reset.
+
+Bulk-load address map
+~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 20 15 40
+
+   * - Table
+     - Base
+     - Entry
+     - Entries
+   * - Instruments
+     - 0x0000_0000
+     - 64 B
+     - 65,536
+   * - Tick bands
+     - 0x0040_0000
+     - 32 B
+     - 256 tables x 8 bands, band *b* of table *t* at entry 8*t* + *b*
+   * - Accounts
+     - 0x0050_0000
+     - 128 B
+     - 4,096
+   * - Groups
+     - 0x0060_0000
+     - 64 B
+     - 1,024
+   * - Firms
+     - 0x0070_0000
+     - 64 B
+     - 256
+
+Writes must be INCR bursts of 8-byte beats (AWSIZE 3) that start on an entry
+boundary and cover a whole number of entries of one table. Such a burst
+writes each entry when its last beat arrives. An entry whose beats do not all
+have every WSTRB bit set, or an instrument entry with an exponent outside -9
+to 0, is not written, and the burst answers SLVERR. A burst that breaks the
+shape rule writes nothing and answers SLVERR. An address outside the map
+answers DECERR. Reads follow the same shape rule, return the shadow bank, and
+read reserved fields as zero.
+
+Entry layouts, word *n* at byte 8*n* of the entry:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 15 70
+
+   * - Entry
+     - Word
+     - Fields
+   * - Instrument
+     - 0
+     - [7:0] tick table, [9:8] trading state (0 closed, 1 open, 2 halted),
+       [23:16] venue mask, [27:24] exponent (signed), [63:32] multiplier
+   * -
+     - 1
+     - [39:0] maximum order quantity
+   * -
+     - 2, 3
+     - Lot inverse, lot bound
+   * -
+     - 4
+     - [5:0] lot shift, [31:16] collar in basis points, [63:32] staleness
+       threshold in ns
+   * -
+     - 5
+     - Collar minimum width in price units
+   * - Tick band
+     - 0
+     - Band floor, signed price
+   * -
+     - 1, 2, 3
+     - Tick inverse, tick bound, [5:0] tick shift
+   * - Account
+     - 0
+     - [9:0] group, [23:16] firm, [31:24] session mask, [32]
+       cancel-on-disconnect
+   * -
+     - 1
+     - [39:0] maximum order quantity
+   * -
+     - 2, 3
+     - Maximum order notional (word 2, then word 3 [31:0] as bits [95:64])
+   * -
+     - 4, 5
+     - Open-notional limit, same split
+   * -
+     - 6, 7
+     - Long position limit, short position limit
+   * -
+     - 8
+     - [31:0] rate emission interval, [47:32] rate burst
+   * - Group, firm
+     - 0
+     - [39:0] maximum order quantity
+   * -
+     - 1, 2
+     - Maximum order notional (word 1, then word 2 [31:0])
+   * -
+     - 3, 4
+     - Open-notional limit (word 3, then word 4 [31:0])
+
+Unlisted words and bits are reserved.
+
+The host derives these fields:
+
+- For a tick or lot size *d* >= 1: *s* is the number of trailing zero bits of
+  *d*, *d*\ :sub:`odd` = *d* >> *s*, inverse = *d*\ :sub:`odd`\ :sup:`-1` mod
+  2^64, and bound = floor((2^64 - 1) / *d*\ :sub:`odd`).
+- For a rate of *r* orders per second (1 to 1,000,000), *I* = round(384 x
+  10^6 / *r*) cycles, and *B* is the burst (1 to 65,535).
+
+Registers
+---------
+
+The AXI4-Lite port has 32-bit registers on a 12-bit byte address. It
+accepts AW and W together, one write and one read at a time. A read and a
+write of the same register in the same cycle return the value before the
+write. Unmapped addresses answer SLVERR. 64-bit values are read low word
+first; reading the low word latches the high word.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 24 8 58
+
+   * - Offset
+     - Register
+     - Access
+     - Fields (reset value)
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x5750_5452
+   * - 0x004
+     - ``VERSION``
+     - RO
+     - 0x0001_0000
+   * - 0x008
+     - ``CONTROL``
+     - RW
+     - [0] gate_open (0)
+   * - 0x00C
+     - ``STATUS``
+     - RO
+     - [0] init_done, [1] gate_open, [2] fail_closed, [3] commit_busy,
+       [4] active bank, [5] mass_cancel_busy, [6] query_busy,
+       [7] audit_error
+   * - 0x010
+     - ``EPOCH``
+     - RW
+     - [15:0] handle epoch (0)
+   * - 0x014
+     - ``COMMIT``
+     - WO
+     - [0] write 1 to request a commit
+   * - 0x018, 0x01C
+     - ``COMMIT_SEQ``
+     - RO
+     - First sequence number of the active bank (0)
+   * - 0x020
+     - ``KILL``
+     - WO
+     - [11:0] index, [13:12] level (0 global, 1 firm, 2 group, 3 account),
+       [16] 1 set, 0 clear
+   * - 0x024
+     - ``ARB_REPORT_RUN``
+     - RW
+     - [7:0] report grants before a waiting non-report (8)
+   * - 0x028
+     - ``LINK_STATUS``
+     - RO
+     - [7:0] strategy links, [15:8] venue links
+   * - 0x030, 0x034
+     - ``RING_BASE``
+     - RW
+     - Byte address, bits [11:0] ignored (0)
+   * - 0x038
+     - ``RING_SIZE_LOG2``
+     - RW
+     - [4:0] log2 of the ring size in records, 7 to 24 (7)
+   * - 0x03C
+     - ``RING_PRODUCER``
+     - RO
+     - Records written and acknowledged (0)
+   * - 0x040
+     - ``RING_CONSUMER``
+     - RW
+     - Records consumed by the host (0)
+   * - 0x044
+     - ``RING_LOW_WATER``
+     - RW
+     - Fail-closed threshold in records (0)
+   * - 0x048
+     - ``RING_DROPPED``
+     - RO
+     - Records dropped on a full ring (0)
+   * - 0x04C
+     - ``FAIL_CLOSED``
+     - RO, W1C
+     - [0] fail-closed
+   * - 0x050
+     - ``IRQ_STATUS``
+     - W1C
+     - [0] fail-closed, [1] commit done, [2] mass cancel done, [3]
+       overfill, [4] report discarded, [5] audit error, [6] query done
+   * - 0x054
+     - ``IRQ_ENABLE``
+     - RW
+     - Same bits (0)
+   * - 0x058
+     - ``MASS_CANCEL``
+     - WO
+     - [2:0] session, [8] account filter, [27:16] account; a write starts
+       the walk
+   * - 0x05C
+     - ``MASS_CANCEL_STATUS``
+     - RO
+     - [0] busy
+   * - 0x060
+     - ``QUERY_KEY``
+     - RW
+     - [11:0] account, [31:16] instrument (0)
+   * - 0x064
+     - ``QUERY_START``
+     - WO
+     - [0] write 1 to start
+   * - 0x068
+     - ``QUERY_STATUS``
+     - RO
+     - [0] busy, [1] position entry found
+   * - 0x070, 0x074
+     - ``QUERY_SEQ``
+     - RO
+     - Sequence number of the query
+   * - 0x078, 0x07C
+     - ``QUERY_OPEN_BUY``
+     - RO
+     - Open buy quantity
+   * - 0x080, 0x084
+     - ``QUERY_OPEN_SELL``
+     - RO
+     - Open sell quantity
+   * - 0x088, 0x08C
+     - ``QUERY_NET``
+     - RO
+     - Net position, signed
+   * - 0x090 to 0x09C
+     - ``QUERY_ACCOUNT_OPEN``
+     - RO
+     - Account open notional, 128-bit, low word first
+   * - 0x0A0 to 0x0AC
+     - ``QUERY_GROUP_OPEN``
+     - RO
+     - Group open notional
+   * - 0x0B0 to 0x0BC
+     - ``QUERY_FIRM_OPEN``
+     - RO
+     - Firm open notional
+   * - 0x0C0 + 8*p*
+     - ``SESSION_RATE_INTERVAL[p]``
+     - RW
+     - Emission interval of session *p* in cycles (0)
+   * - 0x0C4 + 8*p*
+     - ``SESSION_RATE_BURST[p]``
+     - RW
+     - [15:0] burst of session *p* (0)
+   * - 0x100 + 8*n*
+     - ``COUNTER[n]``
+     - RO
+     - 64-bit counters, *n* = 0 sequenced transactions, 1 new orders
+       accepted, 2 replaces accepted, 3 cancels accepted, 4 strategy
+       records rejected, 5 reports applied, 6 reports discarded, 7
+       overfills, 8 venue busy, 9 mass-cancel steps, 10 cycle count
+
+The counters are specified here but not built yet.
+
+Where requests meet
+-------------------
+
+- Transactions on the same order, client ID, account, instrument, position
+  entry, bucket or venue resolve in sequence order, back to back at one per
+  cycle, exactly as the serial machine does.
+- An outside event and a transaction meet only at the event's sequence
+  point. Two events of different kinds in the same cycle each apply at their
+  own point. Events that land before the same transaction all apply before
+  it, and their order is free because they change different state.
+- Two feed updates of one instrument in different cycles apply in cycle
+  order. The feed port takes one update per cycle.
+- A kill write and its clear apply at their own points.
+- A fill and a replace of the same order, in either order and in adjacent
+  cycles, resolve in sequence order. A fill while a replace is pending
+  releases at the acknowledged price.
+- A report can never name an order created in the same or a later
+  transaction, because the venue has not seen it yet.
+- A mass-cancel step and a strategy cancel of the same order resolve in
+  sequence order, and the later one is rejected as cancel pending (the step
+  is logged with outcome 0x45).
+- On the bulk-load port, a read and a write of the same entry with both in
+  flight complete in a free order. The host waits for BRESP before reading
+  back. A commit waits for a write burst in progress.
+- On the AXI4-Lite port, a read and a write in the same cycle to the same
+  register return the value before the write.
+- A ``RING_CONSUMER`` write and a slot claim meet at the write's sequence
+  point.
+- The choice of a free order slot is free. Index and position ways are
+  placed exactly as `Client-ID index and position store`_ gives.
