@@ -1,0 +1,122 @@
+SHELL := /bin/bash
+.DEFAULT_GOAL := ci
+.DELETE_ON_ERROR:
+
+BUILD := build
+RTL_LIST ?= rtl/wptr.f
+LINT_WAIVERS := rtl/lint_waivers.vlt
+MACRO_MODELS := $(sort $(wildcard rtl/macros/*.sv))
+
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+PYTHON ?= python3
+export VERILATOR SLANG YOSYS PYTHON
+
+VERILATOR_JOBS ?= 2
+TEST_TIMEOUT ?= 900
+DEFAULT_SEEDS := 1 2 3
+VERILATOR_TEST_FLAGS := --binary --timing --assert -j $(VERILATOR_JOBS) --quiet-build \
+  --timescale 1ns/1ps --x-assign unique --x-initial unique
+
+# LINT AND ELAB TOPS
+# A top may carry parameters as top:NAME=VALUE:NAME=VALUE.
+PRIMITIVE_TOPS := \
+  wptr_reset_sync \
+  wptr_ram_1r1w \
+  wptr_ram_1r1w:DEPTH=300:WIDTH=70:READ_LATENCY=2 \
+  wptr_ram_1rw \
+  wptr_ram_1rw:DEPTH=4096:WIDTH=78:READ_LATENCY=2 \
+  wptr_fifo \
+  wptr_fifo:DEPTH=128:WIDTH=64 \
+  wptr_skid \
+  wptr_rr_arbiter \
+  wptr_hash_crc32c
+LINT_TOPS ?= $(PRIMITIVE_TOPS)
+ELAB_TOPS ?= $(LINT_TOPS)
+
+# TESTS
+TEST_DIRS := $(patsubst %/sim.f,%,$(wildcard dv/unit/*/sim.f dv/top/*/sim.f))
+TEST_NAMES := $(notdir $(TEST_DIRS))
+TESTS ?= $(TEST_NAMES)
+
+ifneq ($(words $(TEST_NAMES)),$(words $(sort $(TEST_NAMES))))
+  $(error test names must be unique across dv/unit and dv/top: $(TEST_NAMES))
+endif
+ifneq ($(filter-out $(TEST_NAMES),$(TESTS)),)
+  $(error unknown test(s): $(filter-out $(TEST_NAMES),$(TESTS)))
+endif
+
+test_dir = $(filter %/$(1),$(TEST_DIRS))
+test_seeds = $(or $(shell grep -Eo '^[[:space:]]*[0-9]+' $(call test_dir,$(1))/seeds 2>/dev/null),$(DEFAULT_SEEDS))
+
+# Any change under rtl or the shared testbench code rebuilds every test.
+SHARED_SOURCES := $(shell find rtl dv/model dv/common -type f 2>/dev/null)
+
+# A failed build is retried on the next run even if nothing changed.
+FAILED_BUILDS := $(shell grep -lx failed $(BUILD)/test/*/build.status 2>/dev/null)
+
+define test_build_rule
+$(BUILD)/test/$(1)/build.status: $(wildcard $(2)/*) $(SHARED_SOURCES)
+	@mkdir -p $(BUILD)/test/$(1)
+	@echo "build $(1)"
+	@if $(VERILATOR) $(VERILATOR_TEST_FLAGS) -f $(2)/sim.f --top-module wptr_$(1)_tb \
+	    --Mdir $(BUILD)/test/$(1)/obj -o Vtb >$(BUILD)/test/$(1)/build.log 2>&1; then \
+	  echo ok >$$@; \
+	else \
+	  rm -f $(BUILD)/test/$(1)/obj/Vtb; \
+	  echo failed >$$@; \
+	  echo "build $(1) failed, see $(BUILD)/test/$(1)/build.log"; \
+	fi
+endef
+
+define test_run_rule
+$(BUILD)/test/$(1)/seed_$(3).result: $(BUILD)/test/$(1)/build.status FORCE
+	@scripts/run_test $(1) $(3) $(2) $(BUILD)/test/$(1) $(TEST_TIMEOUT)
+endef
+
+$(foreach name,$(TESTS),$(eval $(call test_build_rule,$(name),$(call test_dir,$(name)))))
+$(foreach name,$(TESTS),$(foreach seed,$(call test_seeds,$(name)), \
+  $(eval $(call test_run_rule,$(name),$(call test_dir,$(name)),$(seed)))))
+
+TEST_RESULTS := $(foreach name,$(TESTS),$(foreach seed,$(call test_seeds,$(name)), \
+  $(BUILD)/test/$(name)/seed_$(seed).result))
+
+$(FAILED_BUILDS): FORCE
+
+# TARGETS
+.PHONY: ci test lint elab clean FORCE
+
+# Every stage runs, one after another, and ci fails if any of them failed.
+ci:
+	@status=0; \
+	$(MAKE) --no-print-directory lint || status=1; \
+	$(MAKE) --no-print-directory test || status=1; \
+	$(MAKE) --no-print-directory elab || status=1; \
+	exit $$status
+
+test: $(TEST_RESULTS)
+	@scripts/test_summary $(TEST_RESULTS)
+
+lint:
+	@status=0; \
+	for top in $(LINT_TOPS); do \
+	  echo "lint $$top"; \
+	  scripts/lint_top $(RTL_LIST) $(LINT_WAIVERS) $$top $(MACRO_MODELS) || status=1; \
+	done; \
+	if [[ $$status -ne 0 ]]; then echo "lint failed"; fi; \
+	exit $$status
+
+elab:
+	@status=0; \
+	for top in $(ELAB_TOPS); do \
+	  echo "elab $$top"; \
+	  scripts/elab_top $(RTL_LIST) $(BUILD)/elab $$top $(MACRO_MODELS) || status=1; \
+	done; \
+	if [[ $$status -ne 0 ]]; then echo "elab failed"; fi; \
+	exit $$status
+
+clean:
+	rm -rf $(BUILD)/test $(BUILD)/elab
+
+FORCE:
