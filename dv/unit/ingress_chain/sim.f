@@ -1,0 +1,13 @@
+rtl/common/wptr_pkg.sv
+-f rtl/common/common.f
+-f rtl/common/common_sim.f
+rtl/ingress/wptr_init.sv
+rtl/ingress/wptr_ingress_port.sv
+rtl/ingress/wptr_arbiter.sv
+rtl/ingress/wptr_sequencer.sv
+rtl/ingress/wptr_init_checker.sv
+rtl/ingress/wptr_ingress_port_checker.sv
+rtl/ingress/wptr_arbiter_checker.sv
+rtl/ingress/wptr_sequencer_checker.sv
+dv/unit/ingress/wptr_ingress_model_pkg.sv
+dv/unit/ingress_chain/wptr_ingress_chain_tb.sv
