@@ -32,7 +32,13 @@ PRIMITIVE_TOPS := \
   wptr_skid \
   wptr_rr_arbiter \
   wptr_hash_crc32c
-LINT_TOPS ?= $(PRIMITIVE_TOPS)
+UNIT_TOPS := \
+  wptr_init \
+  wptr_ingress_port \
+  wptr_ingress_port:REPORT=1 \
+  wptr_arbiter \
+  wptr_sequencer
+LINT_TOPS ?= $(PRIMITIVE_TOPS) $(UNIT_TOPS)
 ELAB_TOPS ?= $(LINT_TOPS)
 
 # TESTS
@@ -48,7 +54,7 @@ ifneq ($(filter-out $(TEST_NAMES),$(TESTS)),)
 endif
 
 test_dir = $(filter %/$(1),$(TEST_DIRS))
-test_seeds = $(or $(shell grep -Eo '^[[:space:]]*[0-9]+' $(call test_dir,$(1))/seeds 2>/dev/null),$(DEFAULT_SEEDS))
+test_seeds = $(or $(SEEDS),$(shell grep -Eo '^[[:space:]]*[0-9]+' $(call test_dir,$(1))/seeds 2>/dev/null),$(DEFAULT_SEEDS))
 
 # Any change under rtl or the shared testbench code rebuilds every test.
 SHARED_SOURCES := $(shell find rtl dv/model dv/common -type f 2>/dev/null)
@@ -85,7 +91,7 @@ TEST_RESULTS := $(foreach name,$(TESTS),$(foreach seed,$(call test_seeds,$(name)
 $(FAILED_BUILDS): FORCE
 
 # TARGETS
-.PHONY: ci test lint elab clean FORCE
+.PHONY: ci test lint elab mutants clean FORCE
 
 # Every stage runs, one after another, and ci fails if any of them failed.
 ci:

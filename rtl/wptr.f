@@ -6,3 +6,7 @@ rtl/common/wptr_fifo.sv
 rtl/common/wptr_skid.sv
 rtl/common/wptr_rr_arbiter.sv
 rtl/common/wptr_hash_crc32c.sv
+rtl/ingress/wptr_init.sv
+rtl/ingress/wptr_ingress_port.sv
+rtl/ingress/wptr_arbiter.sv
+rtl/ingress/wptr_sequencer.sv
