@@ -1,0 +1,258 @@
+// Assertions for wptr_audit.
+module wptr_audit_checker
+  import wptr_pkg::*;
+#(
+    parameter int unsigned AUDIT_BUFFER_RECORDS = 64,
+    parameter int unsigned BUFFER_COUNT_W       = 7,
+    parameter int unsigned CREDIT_OWED_W        = 7,
+    parameter int unsigned CLAIM_STAGE          = 2
+) (
+    input logic                            clk,
+    input logic                            rst_n,
+    input logic                            init_active,
+    input txn_t                            txn_s1,
+    input decided_t                        decided_s22,
+    input logic                            claim_taken_s1,
+    input logic     [                31:0] claimed,
+    input logic     [STAGE_F1:CLAIM_STAGE] claim_valid_q,
+    input logic                            record_taken_s22,
+    input logic                            buffer_push_ready,
+    input logic     [  BUFFER_COUNT_W-1:0] buffer_count,
+    input logic     [   CREDIT_OWED_W-1:0] credit_owed_q,
+    input logic     [                 3:0] m_axi_audit_awid,
+    input logic     [                63:0] m_axi_audit_awaddr,
+    input logic     [                 7:0] m_axi_audit_awlen,
+    input logic     [                 2:0] m_axi_audit_awsize,
+    input logic     [                 1:0] m_axi_audit_awburst,
+    input logic     [                 3:0] m_axi_audit_awcache,
+    input logic                            m_axi_audit_awvalid,
+    input logic                            m_axi_audit_awready,
+    input logic     [               511:0] m_axi_audit_wdata,
+    input logic     [                63:0] m_axi_audit_wstrb,
+    input logic                            m_axi_audit_wlast,
+    input logic                            m_axi_audit_wvalid,
+    input logic                            m_axi_audit_wready,
+    input logic                            m_axi_audit_bvalid,
+    input logic                            m_axi_audit_bready
+);
+
+  localparam logic [63:0] STROBE_EVEN = {32'h0, 32'hFFFF_FFFF};
+  localparam logic [63:0] STROBE_ODD = {32'hFFFF_FFFF, 32'h0};
+
+  // ADDRESS CHANNEL
+  logic [84:0] address_payload;
+  logic [84:0] address_payload_q;
+  logic address_stalled_q;
+
+  assign address_payload = {
+    m_axi_audit_awid,
+    m_axi_audit_awaddr,
+    m_axi_audit_awlen,
+    m_axi_audit_awsize,
+    m_axi_audit_awburst,
+    m_axi_audit_awcache
+  };
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      address_stalled_q <= 1'b0;
+    end else begin
+      address_stalled_q <= m_axi_audit_awvalid && !m_axi_audit_awready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    address_payload_q <= address_payload;
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      address_stalled_q |-> m_axi_audit_awvalid && address_payload == address_payload_q)
+  else $error("AW changed while stalled");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_audit_awvalid |-> m_axi_audit_awsize == 3'd6 && m_axi_audit_awburst == 2'b01 &&
+      m_axi_audit_awcache == 4'b0011 && m_axi_audit_awid == '0 && m_axi_audit_awlen < 8'd16 &&
+      m_axi_audit_awaddr[5:0] == '0)
+  else $error("AW fields: len %0d address %h", m_axi_audit_awlen, m_axi_audit_awaddr);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_audit_awvalid |->
+      13'(m_axi_audit_awaddr[11:0]) + (13'(m_axi_audit_awlen) + 13'd1) * 13'd64 <= 13'd4096)
+  else $error("burst at %h of %0d beats crosses 4 KiB", m_axi_audit_awaddr, m_axi_audit_awlen + 1);
+
+  // DATA CHANNEL
+  logic [576:0] data_payload;
+  logic [576:0] data_payload_q;
+  logic data_stalled_q;
+
+  assign data_payload = {m_axi_audit_wdata, m_axi_audit_wstrb, m_axi_audit_wlast};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      data_stalled_q <= 1'b0;
+    end else begin
+      data_stalled_q <= m_axi_audit_wvalid && !m_axi_audit_wready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    data_payload_q <= data_payload;
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      data_stalled_q |-> m_axi_audit_wvalid && data_payload == data_payload_q)
+  else $error("W changed while stalled");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_audit_wvalid |-> m_axi_audit_wstrb == STROBE_EVEN ||
+      m_axi_audit_wstrb == STROBE_ODD || m_axi_audit_wstrb == '1)
+  else $error("WSTRB %h covers part of a record", m_axi_audit_wstrb);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      init_active |-> !m_axi_audit_awvalid && !m_axi_audit_wvalid && !m_axi_audit_bready)
+  else $error("audit master active during the init sweep");
+
+  // BURST LENGTHS
+  // W may run ahead of AW, so lengths are matched in order once both are seen
+  int unsigned address_lengths[$];
+  int unsigned data_lengths[$];
+  int unsigned data_beats;
+  int unsigned responses_owed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      address_lengths.delete();
+      data_lengths.delete();
+      data_beats <= 0;
+      responses_owed <= 0;
+    end else begin
+      if (m_axi_audit_awvalid && m_axi_audit_awready) begin
+        address_lengths.push_back(int'(m_axi_audit_awlen) + 1);
+      end
+      if (m_axi_audit_wvalid && m_axi_audit_wready) begin
+        if (m_axi_audit_wlast) begin
+          data_lengths.push_back(data_beats + 1);
+          data_beats <= 0;
+        end else begin
+          data_beats <= data_beats + 1;
+          assert (data_beats + 1 < 16)
+          else $error("W burst of more than 16 beats");
+        end
+      end
+      if (address_lengths.size() != 0 && data_lengths.size() != 0) begin
+        assert (address_lengths[0] == data_lengths[0])
+        else $error("WLAST after %0d beats, AWLEN gives %0d", data_lengths[0], address_lengths[0]);
+        void'(address_lengths.pop_front());
+        void'(data_lengths.pop_front());
+      end
+      responses_owed <= responses_owed + int'(m_axi_audit_awvalid && m_axi_audit_awready) -
+          int'(m_axi_audit_bvalid && m_axi_audit_bready);
+      if (m_axi_audit_bvalid && m_axi_audit_bready) begin
+        assert (responses_owed != 0 || (m_axi_audit_awvalid && m_axi_audit_awready))
+        else $error("B response with no burst outstanding");
+      end
+    end
+  end
+
+  // BUFFER
+  assert property (@(posedge clk) disable iff (!rst_n) record_taken_s22 |-> buffer_push_ready)
+  else $error("audit buffer overflow");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      buffer_count <= BUFFER_COUNT_W'(AUDIT_BUFFER_RECORDS))
+  else $error("%0d records buffered", buffer_count);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      credit_owed_q <= CREDIT_OWED_W'(AUDIT_BUFFER_RECORDS))
+  else $error("%0d sequencer credits owed", credit_owed_q);
+
+  // CLAIMS
+  logic [31:0] claims_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      claims_q <= '0;
+    end else begin
+      claims_q <= claims_q + 32'(claim_taken_s1);
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) claimed == claims_q)
+  else $error("claim counter %0d after %0d claims", claimed, claims_q);
+
+  assert property (@(posedge clk) disable iff (!rst_n) claim_taken_s1 |-> txn_s1.valid)
+  else $error("claim without a transaction");
+
+  // The claim of stage 1 and the record of stage 22 belong to one transaction
+  sequence_t sequence_q[STAGE_F1:CLAIM_STAGE];
+  sequence_t last_sequence_q;
+  logic seen_sequence_q;
+
+  always_ff @(posedge clk) begin
+    sequence_q[CLAIM_STAGE] <= txn_s1.sequence_number;
+    for (int stage = CLAIM_STAGE + 1; stage <= STAGE_F1; stage++) begin
+      sequence_q[stage] <= sequence_q[stage-1];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seen_sequence_q <= 1'b0;
+      last_sequence_q <= '0;
+    end else if (txn_s1.valid) begin
+      assert (!seen_sequence_q || txn_s1.sequence_number == last_sequence_q + 1'b1)
+      else $error("claim for sequence %0d after %0d", txn_s1.sequence_number, last_sequence_q);
+      seen_sequence_q <= 1'b1;
+      last_sequence_q <= txn_s1.sequence_number;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      decided_s22.txn.valid == claim_valid_q[STAGE_F1])
+  else $error("stage 22 valid %b, claim valid %b", decided_s22.txn.valid, claim_valid_q[STAGE_F1]);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      claim_valid_q[STAGE_F1] |-> decided_s22.txn.sequence_number == sequence_q[STAGE_F1])
+  else
+    $error(
+        "record of sequence %0d meets the claim of %0d",
+        decided_s22.txn.sequence_number,
+        sequence_q[STAGE_F1]
+    );
+
+endmodule
+
+bind wptr_audit wptr_audit_checker #(
+    .AUDIT_BUFFER_RECORDS(AUDIT_BUFFER_RECORDS),
+    .BUFFER_COUNT_W(BUFFER_COUNT_W),
+    .CREDIT_OWED_W(CREDIT_OWED_W),
+    .CLAIM_STAGE(CLAIM_STAGE)
+) u_wptr_audit_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .init_active(init_active),
+    .txn_s1(txn_s1),
+    .decided_s22(decided_s22),
+    .claim_taken_s1(claim_taken_s1),
+    .claimed(claimed),
+    .claim_valid_q(claim_valid_q),
+    .record_taken_s22(record_taken_s22),
+    .buffer_push_ready(buffer_push_ready),
+    .buffer_count(buffer_count),
+    .credit_owed_q(credit_owed_q),
+    .m_axi_audit_awid(m_axi_audit_awid),
+    .m_axi_audit_awaddr(m_axi_audit_awaddr),
+    .m_axi_audit_awlen(m_axi_audit_awlen),
+    .m_axi_audit_awsize(m_axi_audit_awsize),
+    .m_axi_audit_awburst(m_axi_audit_awburst),
+    .m_axi_audit_awcache(m_axi_audit_awcache),
+    .m_axi_audit_awvalid(m_axi_audit_awvalid),
+    .m_axi_audit_awready(m_axi_audit_awready),
+    .m_axi_audit_wdata(m_axi_audit_wdata),
+    .m_axi_audit_wstrb(m_axi_audit_wstrb),
+    .m_axi_audit_wlast(m_axi_audit_wlast),
+    .m_axi_audit_wvalid(m_axi_audit_wvalid),
+    .m_axi_audit_wready(m_axi_audit_wready),
+    .m_axi_audit_bvalid(m_axi_audit_bvalid),
+    .m_axi_audit_bready(m_axi_audit_bready)
+);
