@@ -37,7 +37,9 @@ UNIT_TOPS := \
   wptr_ingress_port \
   wptr_ingress_port:REPORT=1 \
   wptr_arbiter \
-  wptr_sequencer
+  wptr_sequencer \
+  wptr_egress \
+  wptr_audit
 LINT_TOPS ?= $(PRIMITIVE_TOPS) $(UNIT_TOPS)
 ELAB_TOPS ?= $(LINT_TOPS)
 

@@ -10,3 +10,9 @@ rtl/ingress/wptr_init.sv
 rtl/ingress/wptr_ingress_port.sv
 rtl/ingress/wptr_arbiter.sv
 rtl/ingress/wptr_sequencer.sv
+rtl/egress/wptr_egress_credit.sv
+rtl/egress/wptr_egress_stream.sv
+rtl/egress/wptr_egress.sv
+rtl/audit/wptr_audit_claim.sv
+rtl/audit/wptr_audit_writer.sv
+rtl/audit/wptr_audit.sv
