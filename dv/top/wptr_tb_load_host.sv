@@ -1,0 +1,208 @@
+// Bulk-load master: table entry writes and readback over AXI4.
+module wptr_tb_load_host (
+    input  logic        clk,
+    input  logic        rst_n,
+    output logic [ 3:0] awid,
+    output logic [31:0] awaddr,
+    output logic [ 7:0] awlen,
+    output logic [ 2:0] awsize,
+    output logic [ 1:0] awburst,
+    output logic        awvalid,
+    input  logic        awready,
+    output logic [63:0] wdata,
+    output logic [ 7:0] wstrb,
+    output logic        wlast,
+    output logic        wvalid,
+    input  logic        wready,
+    input  logic [ 3:0] bid,
+    input  logic [ 1:0] bresp,
+    input  logic        bvalid,
+    output logic        bready,
+    output logic [ 3:0] arid,
+    output logic [31:0] araddr,
+    output logic [ 7:0] arlen,
+    output logic [ 2:0] arsize,
+    output logic [ 1:0] arburst,
+    output logic        arvalid,
+    input  logic        arready,
+    input  logic [ 3:0] rid,
+    input  logic [63:0] rdata,
+    input  logic [ 1:0] rresp,
+    input  logic        rlast,
+    input  logic        rvalid,
+    output logic        rready
+);
+
+  import wptr_model_types_pkg::*;
+  import wptr_tb_pkg::*;
+
+  localparam logic [2:0] SIZE_8_BYTES = 3'd3;
+  localparam logic [1:0] BURST_INCR = 2'd1;
+
+  bit write_busy;  // from AW until B, a commit waits for it
+  logic [3:0] next_id;
+
+  initial begin
+    awid = '0;
+    awaddr = '0;
+    awlen = '0;
+    awsize = SIZE_8_BYTES;
+    awburst = BURST_INCR;
+    awvalid = 1'b0;
+    wdata = '0;
+    wstrb = '0;
+    wlast = 1'b0;
+    wvalid = 1'b0;
+    bready = 1'b0;
+    arid = '0;
+    araddr = '0;
+    arlen = '0;
+    arsize = SIZE_8_BYTES;
+    arburst = BURST_INCR;
+    arvalid = 1'b0;
+    rready = 1'b0;
+    write_busy = 1'b0;
+    next_id = '0;
+  end
+
+  // BURSTS
+  task automatic write_burst(input logic [31:0] address, input logic [63:0] words[$],
+                             input logic [7:0] strobe, output logic [1:0] response);
+    logic [3:0] id = next_id++;
+    write_busy = 1'b1;
+    awid <= id;
+    awaddr <= address;
+    awlen <= 8'(words.size() - 1);
+    awsize <= SIZE_8_BYTES;
+    awburst <= BURST_INCR;
+    awvalid <= 1'b1;
+    @(posedge clk);
+    while (!awready) @(posedge clk);
+    awvalid <= 1'b0;
+    foreach (words[beat]) begin
+      wdata  <= words[beat];
+      wstrb  <= strobe;
+      wlast  <= (beat == words.size() - 1);
+      wvalid <= 1'b1;
+      @(posedge clk);
+      while (!wready) @(posedge clk);
+    end
+    wvalid <= 1'b0;
+    wlast  <= 1'b0;
+    bready <= 1'b1;
+    @(posedge clk);
+    while (!bvalid) @(posedge clk);
+    response = bresp;
+    if (bid != id) begin
+      $error("bulk load BID %0d for AWID %0d", bid, id);
+      scoreboard.failures++;
+    end
+    bready <= 1'b0;
+    write_busy = 1'b0;
+  endtask
+
+  task automatic read_burst(input logic [31:0] address, input int unsigned beats,
+                            output logic [63:0] words[$], output logic [1:0] response);
+    logic [3:0] id = next_id++;
+    words.delete();
+    response = 2'b00;
+    arid <= id;
+    araddr <= address;
+    arlen <= 8'(beats - 1);
+    arsize <= SIZE_8_BYTES;
+    arburst <= BURST_INCR;
+    arvalid <= 1'b1;
+    @(posedge clk);
+    while (!arready) @(posedge clk);
+    arvalid <= 1'b0;
+    rready  <= 1'b1;
+    while (words.size() < beats) begin
+      @(posedge clk);
+      if (rvalid) begin
+        words.push_back(rdata);
+        if (rresp != 2'b00) response = rresp;
+        if (rid != id) begin
+          $error("bulk load RID %0d for ARID %0d", rid, id);
+          scoreboard.failures++;
+        end
+        if (rlast != (words.size() == beats)) begin
+          $error("bulk load RLAST on beat %0d of %0d", words.size(), beats);
+          scoreboard.failures++;
+        end
+      end
+    end
+    rready <= 1'b0;
+  endtask
+
+  // TABLE ENTRIES
+  // The model is told of an entry only once its burst answered OKAY.
+  task automatic load_entry(input bit bank, input logic [31:0] base, input int unsigned index,
+                            input int unsigned entry_words, input logic [63:0] words[$]);
+    logic [1:0] response;
+    write_burst(base + 32'(index * entry_words * 8), words, 8'hFF, response);
+    if (response != 2'b00) begin
+      if (!(base == LOAD_INSTRUMENTS && !exponent_valid(words[0][27:24]))) begin
+        $error("bulk load of %08h entry %0d answered %0d", base, index, response);
+        scoreboard.failures++;
+      end
+      return;
+    end
+    case (base)
+      LOAD_INSTRUMENTS: begin
+        if (!scoreboard.model.config_banks.load_instrument(
+                bank, index, words8_t'(pack8(words))
+            )) begin
+          $error("instrument %0d with a bad exponent answered OKAY", index);
+          scoreboard.failures++;
+        end
+      end
+      LOAD_TICK_BANDS: scoreboard.model.config_banks.load_tick_band(bank, index, pack8(words));
+      LOAD_ACCOUNTS: scoreboard.model.config_banks.load_account(bank, index, pack16(words));
+      LOAD_GROUPS: scoreboard.model.config_banks.load_group(bank, index, pack8(words));
+      default: scoreboard.model.config_banks.load_firm(bank, index, pack8(words));
+    endcase
+  endtask
+
+  function automatic words8_t pack8(input logic [63:0] words[$]);
+    words8_t value = '0;
+    foreach (words[i]) if (i < 8) value[i] = words[i];
+    return value;
+  endfunction
+
+  function automatic words16_t pack16(input logic [63:0] words[$]);
+    words16_t value = '0;
+    foreach (words[i]) if (i < 16) value[i] = words[i];
+    return value;
+  endfunction
+
+  // Readback of the shadow bank, reserved fields as zero
+  task automatic check_entry(input bit bank, input logic [31:0] base, input int unsigned index,
+                             input int unsigned entry_words);
+    logic [63:0] words[$];
+    logic [1:0] response;
+    words8_t expected8;
+    words16_t expected16;
+    bit known;
+    read_burst(base + 32'(index * entry_words * 8), entry_words, words, response);
+    case (base)
+      LOAD_INSTRUMENTS:
+      known = scoreboard.model.config_banks.readback_instrument(bank, index, expected8);
+      LOAD_TICK_BANDS:
+      known = scoreboard.model.config_banks.readback_tick_band(bank, index, expected8);
+      LOAD_ACCOUNTS:
+      known = scoreboard.model.config_banks.readback_account(bank, index, expected16);
+      LOAD_GROUPS: known = scoreboard.model.config_banks.readback_group(bank, index, expected8);
+      default: known = scoreboard.model.config_banks.readback_firm(bank, index, expected8);
+    endcase
+    if (!known) return;
+    for (int word = 0; word < entry_words; word++) begin
+      logic [63:0] want = (entry_words == 16) ? expected16[word] : expected8[word];
+      if (response != 2'b00 || words[word] !== want) begin
+        $error("readback %08h entry %0d word %0d: %016h, expected %016h", base, index, word,
+               words[word], want);
+        scoreboard.failures++;
+      end
+    end
+  endtask
+
+endmodule

@@ -1,0 +1,458 @@
+// Scoreboard and shared state of the top-level testbench.
+package wptr_tb_pkg;
+
+  import wptr_model_types_pkg::*;
+  import wptr_model_pkg::*;
+
+  // REGISTER OFFSETS
+  localparam logic [11:0] REG_ID = 12'h000;
+  localparam logic [11:0] REG_VERSION = 12'h004;
+  localparam logic [11:0] REG_CONTROL = 12'h008;
+  localparam logic [11:0] REG_STATUS = 12'h00C;
+  localparam logic [11:0] REG_EPOCH = 12'h010;
+  localparam logic [11:0] REG_COMMIT = 12'h014;
+  localparam logic [11:0] REG_COMMIT_SEQ = 12'h018;
+  localparam logic [11:0] REG_KILL = 12'h020;
+  localparam logic [11:0] REG_ARB_REPORT_RUN = 12'h024;
+  localparam logic [11:0] REG_LINK_STATUS = 12'h028;
+  localparam logic [11:0] REG_RING_BASE = 12'h030;
+  localparam logic [11:0] REG_RING_SIZE_LOG2 = 12'h038;
+  localparam logic [11:0] REG_RING_PRODUCER = 12'h03C;
+  localparam logic [11:0] REG_RING_CONSUMER = 12'h040;
+  localparam logic [11:0] REG_RING_LOW_WATER = 12'h044;
+  localparam logic [11:0] REG_RING_DROPPED = 12'h048;
+  localparam logic [11:0] REG_FAIL_CLOSED = 12'h04C;
+  localparam logic [11:0] REG_IRQ_STATUS = 12'h050;
+  localparam logic [11:0] REG_IRQ_ENABLE = 12'h054;
+  localparam logic [11:0] REG_MASS_CANCEL = 12'h058;
+  localparam logic [11:0] REG_MASS_CANCEL_STATUS = 12'h05C;
+  localparam logic [11:0] REG_QUERY_KEY = 12'h060;
+  localparam logic [11:0] REG_QUERY_START = 12'h064;
+  localparam logic [11:0] REG_QUERY_STATUS = 12'h068;
+  localparam logic [11:0] REG_QUERY_SEQ = 12'h070;
+  localparam logic [11:0] REG_QUERY_OPEN_BUY = 12'h078;
+  localparam logic [11:0] REG_QUERY_OPEN_SELL = 12'h080;
+  localparam logic [11:0] REG_QUERY_NET = 12'h088;
+  localparam logic [11:0] REG_QUERY_ACCOUNT_OPEN = 12'h090;
+  localparam logic [11:0] REG_QUERY_GROUP_OPEN = 12'h0A0;
+  localparam logic [11:0] REG_QUERY_FIRM_OPEN = 12'h0B0;
+  localparam logic [11:0] REG_SESSION_RATE = 12'h0C0;
+  localparam logic [11:0] REG_COUNTER = 12'h100;
+
+  // STATUS bits
+  localparam int STATUS_INIT_DONE = 0;
+  localparam int STATUS_GATE_OPEN = 1;
+  localparam int STATUS_FAIL_CLOSED = 2;
+  localparam int STATUS_COMMIT_BUSY = 3;
+  localparam int STATUS_ACTIVE_BANK = 4;
+  localparam int STATUS_MASS_CANCEL_BUSY = 5;
+  localparam int STATUS_QUERY_BUSY = 6;
+  localparam int STATUS_AUDIT_ERROR = 7;
+
+  // BULK-LOAD MAP
+  localparam logic [31:0] LOAD_INSTRUMENTS = 32'h0000_0000;
+  localparam logic [31:0] LOAD_TICK_BANDS = 32'h0040_0000;
+  localparam logic [31:0] LOAD_ACCOUNTS = 32'h0050_0000;
+  localparam logic [31:0] LOAD_GROUPS = 32'h0060_0000;
+  localparam logic [31:0] LOAD_FIRMS = 32'h0070_0000;
+
+  // Fixed latency from the last strategy beat to the first output beat
+  localparam int unsigned LATENCY_CYCLES = 26;
+  // Transactions are compared only once every event that can reach them
+  // (k = -19) has been logged.
+  localparam int unsigned EVENT_HORIZON = 20;
+
+  typedef struct {
+    ingress_record_t record;
+    longint cycle;
+  } sent_record_t;
+
+  typedef struct {
+    record_t beats;
+    longint  cycle;
+  } output_record_t;
+
+  typedef struct {
+    logic [11:0] account;
+    logic [15:0] instrument;
+  } query_key_t;
+
+  class wptr_tb_scoreboard;
+
+    wptr_model model;
+    longint cycle_now;
+    int unsigned failures;
+    int unsigned uncertain;
+    int unsigned compared;
+
+    sent_record_t strategy_sent[PORTS][$];
+    sent_record_t report_sent[VENUES][$];
+    output_record_t venue_expected[VENUES][$];
+    output_record_t venue_seen[VENUES][$];
+    output_record_t response_expected[PORTS][$];
+    output_record_t response_seen[PORTS][$];
+    audit_record_t audit_seen[$];
+    query_key_t query_keys[$];
+    query_result_t query_expected[$];
+    logic [63:0] query_sequence[$];
+    logic [63:0] commit_sequence;
+    bit commit_pending;
+    bit last_bank;
+
+    // Exactly-once accounting of strategy records
+    int unsigned strategy_records;
+    int unsigned strategy_outputs;
+    bit strategy_sequence_seen[logic [63:0]];
+
+    function new();
+      model = new();
+      cycle_now = -1;
+      failures = 0;
+      uncertain = 0;
+      compared = 0;
+      strategy_records = 0;
+      strategy_outputs = 0;
+      commit_pending = 1'b0;
+      last_bank = 1'b0;
+    endfunction
+
+    function void fail(input string text);
+      failures++;
+      $error("scoreboard cycle %0d: %s", cycle_now, text);
+    endfunction
+
+    // A gate reset clears everything but the configuration banks
+    function void gate_reset();
+      model.reset();
+      for (int p = 0; p < PORTS; p++) begin
+        strategy_sent[p].delete();
+        response_expected[p].delete();
+        response_seen[p].delete();
+      end
+      for (int v = 0; v < VENUES; v++) begin
+        report_sent[v].delete();
+        venue_expected[v].delete();
+        venue_seen[v].delete();
+      end
+      audit_seen.delete();
+      query_keys.delete();
+      query_expected.delete();
+      query_sequence.delete();
+      strategy_sequence_seen.delete();
+      strategy_records = 0;
+      strategy_outputs = 0;
+      commit_pending = 1'b0;
+      last_bank = 1'b0;
+    endfunction
+
+    // INGRESS AND EGRESS MONITORS
+    function void strategy_accepted(input int port, input ingress_record_t record,
+                                    input longint cycle);
+      sent_record_t item;
+      item.record = record;
+      item.cycle  = cycle;
+      strategy_sent[port].push_back(item);
+      strategy_records++;
+    endfunction
+
+    function void report_accepted(input int venue, input ingress_record_t record,
+                                  input longint cycle);
+      sent_record_t item;
+      item.record = record;
+      item.cycle  = cycle;
+      report_sent[venue].push_back(item);
+    endfunction
+
+    function void venue_departed(input int venue, input record_t beats, input longint first_cycle,
+                                 input longint last_cycle);
+      output_record_t item;
+      item.beats = beats;
+      item.cycle = first_cycle;
+      model.venue_departure(last_cycle, 3'(venue));
+      venue_seen[venue].push_back(item);
+      match_outputs();
+    endfunction
+
+    function void response_departed(input int port, input record_t beats,
+                                    input longint first_cycle);
+      output_record_t item;
+      item.beats = beats;
+      item.cycle = first_cycle;
+      response_seen[port].push_back(item);
+      match_outputs();
+    endfunction
+
+    function void audit_written(input audit_record_t record);
+      audit_seen.push_back(record);
+    endfunction
+
+    function void query_started(input logic [11:0] account, input logic [15:0] instrument);
+      query_key_t key;
+      key.account = account;
+      key.instrument = instrument;
+      query_keys.push_back(key);
+    endfunction
+
+    // OUTPUT MATCHING
+    function void match_outputs();
+      for (int v = 0; v < VENUES; v++) begin
+        while (venue_expected[v].size() > 0 && venue_seen[v].size() > 0) begin
+          output_record_t want = venue_expected[v].pop_front();
+          output_record_t seen = venue_seen[v].pop_front();
+          compared++;
+          if (seen.beats !== want.beats) begin
+            fail($sformatf(
+                 "venue %0d record\n  seen %s\n  want %s",
+                 v,
+                 record_string(
+                     seen.beats
+                 ),
+                 record_string(
+                     want.beats
+                 )
+                 ));
+          end
+        end
+      end
+      for (int p = 0; p < PORTS; p++) begin
+        while (response_expected[p].size() > 0 && response_seen[p].size() > 0) begin
+          output_record_t want = response_expected[p].pop_front();
+          output_record_t seen = response_seen[p].pop_front();
+          compared++;
+          if (seen.beats !== want.beats) begin
+            fail($sformatf(
+                 "response %0d record\n  seen %s\n  want %s",
+                 p,
+                 record_string(
+                     seen.beats
+                 ),
+                 record_string(
+                     want.beats
+                 )
+                 ));
+          end
+        end
+      end
+    endfunction
+
+    // TRANSACTIONS
+    function bit source_ready(input logic [4:0] source);
+      if (source < SOURCE_REPORT_BASE) return strategy_sent[source[2:0]].size() > 0;
+      if (source < SOURCE_MASS_CANCEL) return report_sent[source[2:0]].size() > 0;
+      if (source == SOURCE_QUERY) return query_keys.size() > 0;
+      return 1'b1;
+    endfunction
+
+    // Audit records in ring order, each compared once its event horizon has passed
+    function void process();
+      while (audit_seen.size() > 0 && cycle_now > longint'(audit_seen[0].cycle) + EVENT_HORIZON) begin
+        audit_record_t seen = audit_seen[0];
+        if (seen.sequence_number > model.next_sequence) begin
+          if (!resolve_dropped(seen.sequence_number)) return;
+          continue;
+        end
+        if (!source_ready(seen.info.source)) begin
+          fail($sformatf(
+               "audit seq %0d names source %0d with nothing sent there",
+               seen.sequence_number,
+               seen.info.source
+               ));
+          void'(audit_seen.pop_front());
+          continue;
+        end
+        void'(audit_seen.pop_front());
+        step_audited(seen);
+      end
+      match_outputs();
+    endfunction
+
+    function void step_audited(input audit_record_t seen);
+      txn_t txn;
+      result_t result;
+      txn = '{default: '0};
+      txn.sequence_number = seen.sequence_number;
+      txn.cycle = seen.cycle;
+      txn.ptp = seen.ptp;
+      txn.source = seen.info.source;
+      txn.slot = seen.info.slot;
+      txn.generation = seen.info.generation;
+      take_input(txn);
+      model.step(txn, result);
+      drain_model_errors(seen.sequence_number);
+      if (result.audit !== seen) begin
+        fail($sformatf(
+             "audit seq %0d\n  seen %064h\n  want %064h", seen.sequence_number, seen, result.audit
+             ));
+      end
+      if (result.audit_dropped) begin
+        fail($sformatf("audit seq %0d written where the model drops it", seen.sequence_number));
+      end
+      track_commit(seen);
+      push_outputs(txn, result);
+    endfunction
+
+    function void take_input(inout txn_t txn);
+      if (txn.source < SOURCE_REPORT_BASE) begin
+        txn.record = strategy_sent[txn.source[2:0]].pop_front().record;
+      end else if (txn.source < SOURCE_MASS_CANCEL) begin
+        txn.record = report_sent[txn.source[2:0]].pop_front().record;
+      end else if (txn.source == SOURCE_QUERY) begin
+        query_key_t key = query_keys.pop_front();
+        txn.query_account = key.account;
+        txn.query_instrument = key.instrument;
+      end
+    endfunction
+
+    function void push_outputs(input txn_t txn, input result_t result);
+      output_record_t item;
+      item.cycle = longint'(txn.cycle);
+      if (result.venue_valid) begin
+        item.beats = result.venue_beats;
+        venue_expected[result.venue].push_back(item);
+      end
+      if (result.response_valid) begin
+        item.beats = result.response_beats;
+        response_expected[result.port].push_back(item);
+      end
+      if (txn.source < SOURCE_REPORT_BASE) begin
+        strategy_outputs += (result.venue_valid ? 1 : 0) + (result.response_valid ? 1 : 0);
+        if (strategy_sequence_seen.exists(txn.sequence_number)) begin
+          fail($sformatf("sequence %0d decided twice", txn.sequence_number));
+        end
+        strategy_sequence_seen[txn.sequence_number] = 1'b1;
+      end
+      if (result.query_valid) begin
+        query_expected.push_back(result.query);
+        query_sequence.push_back(txn.sequence_number);
+      end
+    endfunction
+
+    function void track_commit(input audit_record_t seen);
+      if (seen.info.bank != last_bank) begin
+        commit_sequence = seen.sequence_number;
+        commit_pending = 1'b1;
+        last_bank = seen.info.bank;
+      end
+    endfunction
+
+    function void drain_model_errors(input logic [63:0] sequence_number);
+      while (model.errors.size() > 0) begin
+        fail($sformatf("model at seq %0d: %s", sequence_number, model.errors.pop_front()));
+      end
+    endfunction
+
+    // A dropped audit record leaves a gap in the sequence. A strategy
+    // transaction is found by the sequence number in its output record.
+    // Anything else is taken as the oldest report sent, and counted as
+    // uncertain, because the arbitration order is not modelled.
+    function bit resolve_dropped(input logic [63:0] upto);
+      logic [63:0] missing = model.next_sequence;
+      txn_t txn;
+      result_t result;
+      int found_port = -1;
+      int oldest = -1;
+      longint oldest_cycle;
+      for (int p = 0; p < PORTS; p++) begin
+        foreach (response_seen[p][i]) begin
+          if (response_seen[p][i].beats[2] == missing) found_port = p;
+        end
+      end
+      for (int v = 0; v < VENUES; v++) begin
+        foreach (venue_seen[v][i]) begin
+          header_t header = venue_seen[v][i].beats[0];
+          if (venue_seen[v][i].beats[5] == missing && venue_seen[v][i].beats[6] != 0) begin
+            found_port = int'(header.session);
+          end
+        end
+      end
+      txn = '{default: '0};
+      txn.sequence_number = missing;
+      txn.cycle = 64'(model.last_cycle);
+      if (found_port >= 0) begin
+        txn.source = 5'(found_port);
+      end else begin
+        for (int v = 0; v < VENUES; v++) begin
+          if (report_sent[v].size() > 0 && (oldest < 0 || report_sent[v][0].cycle < oldest_cycle)) begin
+            oldest = v;
+            oldest_cycle = report_sent[v][0].cycle;
+          end
+        end
+        if (oldest < 0) return 1'b0;
+        txn.source = SOURCE_REPORT_BASE + 5'(oldest);
+        uncertain++;
+      end
+      if (!source_ready(txn.source)) return 1'b0;
+      take_input(txn);
+      model.step(txn, result);
+      drain_model_errors(missing);
+      if (!result.audit_dropped) begin
+        fail($sformatf("seq %0d has no audit record, the model keeps it", missing));
+      end
+      push_outputs(txn, result);
+      return upto != missing;
+    endfunction
+
+    // QUERY RESULTS
+    function void check_query(input query_result_t seen, input logic [63:0] sequence_number);
+      query_result_t want;
+      if (query_expected.size() == 0) begin
+        fail("query result read with no query decided");
+        return;
+      end
+      want = query_expected.pop_front();
+      if (query_sequence.pop_front() != sequence_number) begin
+        fail($sformatf("QUERY_SEQ %0d out of order", sequence_number));
+      end
+      compared++;
+      if (seen !== want)
+        fail($sformatf("query seq %0d\n  seen %p\n  want %p", sequence_number, seen, want));
+    endfunction
+
+    function void check_commit_sequence(input logic [63:0] value);
+      if (!commit_pending) return;
+      if (value != commit_sequence) begin
+        fail($sformatf(
+             "COMMIT_SEQ %0d, first transaction of the new bank is %0d", value, commit_sequence));
+      end
+    endfunction
+
+    // END OF TEST
+    function void final_check();
+      if (model.check_invariants() != 0) drain_model_errors(model.next_sequence);
+      for (int p = 0; p < PORTS; p++) begin
+        if (strategy_sent[p].size() != 0)
+          fail($sformatf("port %0d: %0d records never decided", p, strategy_sent[p].size()));
+        if (response_expected[p].size() != 0 || response_seen[p].size() != 0) begin
+          fail($sformatf(
+               "port %0d: %0d responses missing, %0d extra",
+               p,
+               response_expected[p].size(),
+               response_seen[p].size()
+               ));
+        end
+      end
+      for (int v = 0; v < VENUES; v++) begin
+        if (report_sent[v].size() != 0)
+          fail($sformatf("venue %0d: %0d reports never sequenced", v, report_sent[v].size()));
+        if (venue_expected[v].size() != 0 || venue_seen[v].size() != 0) begin
+          fail($sformatf(
+               "venue %0d: %0d records missing, %0d extra",
+               v,
+               venue_expected[v].size(),
+               venue_seen[v].size()
+               ));
+        end
+      end
+      if (strategy_outputs != strategy_records) begin
+        fail($sformatf("%0d strategy records, %0d left the gate", strategy_records, strategy_outputs
+             ));
+      end
+      if (audit_seen.size() != 0)
+        fail($sformatf("%0d audit records not compared", audit_seen.size()));
+    endfunction
+
+  endclass
+
+  wptr_tb_scoreboard scoreboard;
+
+endpackage
