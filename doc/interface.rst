@@ -276,7 +276,8 @@ Execution reports
      - Zero
 
 A report is malformed when its type is not one of 0x21 to 0x27, a reserved
-field is non-zero, a fill has quantity zero, another type has a non-zero
+field is non-zero (including the header's side, session and venue and the
+handle's bits [31:17]), a fill has quantity zero, another type has a non-zero
 quantity, or TLAST is misplaced (same rule as strategy records). The venue of
 a report is the number of the port it arrived on.
 
@@ -481,6 +482,8 @@ Otherwise the report is applied (outcome 0, or 0x44 for an overfill):
 - Cancel reject. Cancel-pending clears. The order stays live with its
   reservation, and it can be cancelled again.
 
+A slot's generation is 0 when it is first used after reset.
+
 When an order ends, its whole reservation (*R* + *Xq* and
 N(*p*, *R*) + *Xn*, as they were before the report) is released, its key is
 removed from the index, and its slot is freed with its generation
@@ -490,7 +493,7 @@ and net position are all zero after a report is freed.
 Exposure query
 ~~~~~~~~~~~~~~
 
-The host writes ``QUERY_KEY`` and then ``QUERY_START``. The query becomes a
+The host writes ``QUERY_KEY`` and then ``QUERY_START``, which takes the key. The query becomes a
 transaction of its own in the internal class, is logged, and returns, as of
 its place in the sequence, the position entry of (account, instrument)
 (found, open buy, open sell, net) and the open notional of the account and
@@ -552,8 +555,9 @@ transaction types the check applies to (N new order, R replace, C cancel).
      - Kill or disconnect
      - N R
      - The global kill, the kill of the account, or of the group or firm
-       (the account entry's for a new order, the order's own for a replace
-       of a live order), is set, or the session is disconnected
+       (the order's stored ones for a replace whose order was found with a
+       matching header, the account entry's otherwise), is set, or the
+       session is disconnected
    * - 5
      - Instrument state
      - N R
@@ -602,7 +606,8 @@ transaction types the check applies to (N new order, R replace, C cancel).
    * - 15
      - Collar
      - N R
-     - Outside the collar around a valid reference price
+     - Outside the collar around a valid reference price (one written since
+       reset)
    * - 16
      - Stale reference
      - N R
@@ -693,6 +698,9 @@ compared with *N* as *L* x 10^5, which is exact.
   arrival time *a*, the reference is stale when (*t* - *a*) mod 2^64 >
   ``stale_threshold`` (ns). Equal to the threshold is not stale.
 
+``collar_min_width``, ``long_limit`` and ``short_limit`` are unsigned 64-bit
+values.
+
 Limits
 ~~~~~~
 
@@ -736,9 +744,9 @@ Kill bits exist for the whole gate, every firm, group and account. They are
 set and cleared through ``KILL`` and are clear after reset. A session is
 disconnected while its ``strategy_link_up`` bit is low. A set kill or a
 disconnect rejects new orders and replaces from its sequence point on,
-including those already in the pipeline, so every order decided 4 or more
-cycles after the write or the link change is rejected. Cancels and reports
-are never blocked.
+including those already in the pipeline. Every decision made 2 or more
+cycles after the write or the link change sees it, which meets the
+requirement of 4 cycles. Cancels and reports are never blocked.
 
 Client-ID index and position store
 ----------------------------------
@@ -905,15 +913,20 @@ Every sequenced transaction produces one 32-byte audit record.
        query), [21] bank, [38:22] slot, [54:39] generation, [63:55] zero
 
 The slot and generation are those of the new order for an accepted new order,
-of the matched order for a cancel or replace that found one, of the handle for
-a report or a mass-cancel step, and zero otherwise.
+of the live order with the record's session and client order ID for a cancel
+or replace (also when it is rejected as unknown order because a header field
+differs), of the handle for a report (also a malformed one) or a mass-cancel
+step, and zero otherwise.
 
 The ring holds ``2^RING_SIZE_LOG2`` records at ``RING_BASE`` (4 KiB aligned).
 Record *i* of the ring is written at ``RING_BASE`` + (*i* mod size) x 32, two
 records to a 64-byte beat, in bursts that never cross a 4 KiB boundary or the
 end of the ring. ``RING_PRODUCER`` counts records whose write has been
 acknowledged. ``RING_CONSUMER`` is written by the host. Both are 32-bit and
-wrap.
+wrap. ``RING_BASE``, ``RING_SIZE_LOG2`` and ``RING_LOW_WATER`` have no
+sequence point: the host sets them while no transaction is in flight (after
+reset, before the gate is opened). A ``RING_SIZE_LOG2`` outside 7 to 24 is
+clamped to that range.
 
 Each transaction claims a ring slot at its sequence point. The free space it
 sees is size - (claimed - consumer), where claimed counts the slots claimed so
@@ -935,12 +948,14 @@ Shadow banks
 The instrument, tick, account, group and firm tables are double banked. The
 host writes the shadow bank through ``s_axi_load`` and reads it back there.
 A ``COMMIT`` write requests a commit. It is taken in the first cycle in which
-no bulk-load write burst is in progress and the previous commit has drained.
+no bulk-load write burst is in progress (from its AW handshake to its B
+handshake) and at least 13 cycles after the previous commit was taken.
 Transactions sequenced from that cycle + 2 on use the new active bank, and
 ``COMMIT_SEQ`` holds the sequence number of the first of them. A commit costs
 no cycle. After the switch the former active bank is the new shadow, and
-bulk-load writes to it are held (AWREADY low) until every transaction of the
-old bank has passed its table reads. ``STATUS.commit_busy`` is high from the
+bulk-load writes and reads are held (AWREADY, WREADY and ARREADY low) until
+every transaction of the old bank has passed its table reads, which is for
+the 12 cycles after the commit is taken. ``STATUS.commit_busy`` is high from the
 request until then. After a commit the shadow holds the previous generation
 of the tables, so software rewrites what it changed before the next partial
 update. Bank 0 is active after reset.
@@ -998,7 +1013,7 @@ Entry layouts, word *n* at byte 8*n* of the entry:
    * - Instrument
      - 0
      - [7:0] tick table, [9:8] trading state (0 closed, 1 open, 2 halted),
-       [23:16] venue mask, [27:24] exponent (signed), [63:32] multiplier
+       [23:16] venue mask, [28:24] exponent (signed), [63:32] multiplier
    * -
      - 1
      - [39:0] maximum order quantity
