@@ -41,7 +41,7 @@ package wptr_pkg;
   localparam int unsigned PRICE_W = 64;  // signed
   localparam int unsigned QUANTITY_W = 40;
   localparam int unsigned MULTIPLIER_W = 32;
-  localparam int unsigned EXPONENT_W = 4;  // signed, -9 to 0
+  localparam int unsigned EXPONENT_W = 5;  // signed, -9 to 0
   localparam int unsigned M9_W = 62;  // multiplier x 10^(exponent + 9)
   localparam int unsigned PRODUCT_W = PRICE_W + QUANTITY_W;  // |price| x quantity
   localparam int unsigned NOTIONAL_W = PRODUCT_W + M9_W;  // 10^-9 units
@@ -311,8 +311,8 @@ package wptr_pkg;
     logic [63:QUANTITY_W] reserved_1;
     quantity_t            max_order_quantity;  // word 1
     multiplier_t          multiplier;          // word 0 [63:32]
-    logic [3:0]           reserved_0b;
-    exponent_t            exponent;            // word 0 [27:24]
+    logic [2:0]           reserved_0b;
+    exponent_t            exponent;            // word 0 [28:24]
     logic [7:0]           venue_mask;          // word 0 [23:16]
     logic [5:0]           reserved_0a;
     trading_state_e       trading_state;       // word 0 [9:8]
@@ -449,9 +449,10 @@ package wptr_pkg;
     logic        check_order;              // new order or replace: run the order checks
     price_t      a_price;                  // notional A = |a_price| x a_quantity x m9
     quantity_t   a_quantity;
-    price_t      b_price;                  // notional B = |b_price| x b_quantity x m9
+    price_t      b_price;                  // notional B = |b_price| x b_quantity x b_m9
     quantity_t   b_quantity;
     m9_t         m9;
+    m9_t         b_m9;                     // the base order's stored M9
     quantity_t   order_quantity;           // total quantity for lot and size checks
     quantity_t   quantity_floor;           // order_quantity must exceed this
     quantity_t   instrument_max_quantity;
