@@ -1,0 +1,8 @@
+rtl/common/wptr_pkg.sv
+-f rtl/common/common.f
+-f rtl/common/common_sim.f
+rtl/csr/wptr_csr_pkg.sv
+rtl/csr/wptr_csr_query.sv
+rtl/csr/wptr_csr.sv
+rtl/csr/wptr_csr_checker.sv
+dv/unit/csr/wptr_csr_tb.sv
