@@ -39,7 +39,13 @@ UNIT_TOPS := \
   wptr_arbiter \
   wptr_sequencer \
   wptr_egress \
-  wptr_audit
+  wptr_audit \
+  wptr_instrument \
+  wptr_account \
+  wptr_bank \
+  wptr_arith \
+  wptr_decision \
+  wptr_csr
 LINT_TOPS ?= $(PRIMITIVE_TOPS) $(UNIT_TOPS)
 ELAB_TOPS ?= $(LINT_TOPS)
 
@@ -128,3 +134,29 @@ clean:
 	rm -rf $(BUILD)/test $(BUILD)/elab
 
 FORCE:
+
+# SYNTHESIS AND PLACE AND ROUTE
+# Neither is part of ci. One block per run, for example make synth TOP=wptr_arith.
+TOP ?= wptr_top
+SYN_JOBS ?= 4
+SYN_WORK = $(abspath $(BUILD)/syn/$(TOP))
+SYN_FLOW = TMPDIR=/tmp $(MAKE) --no-print-directory -C $(SYN_WORK) -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(abspath syn/config.mk) TOP=$(TOP) WORK_HOME=$(SYN_WORK) NUM_CORES=$(SYN_JOBS)
+
+.PHONY: synth pnr
+
+synth:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	@mkdir -p $(SYN_WORK)
+	$(SYN_FLOW) synth
+	$(SYN_FLOW) run RUN_SCRIPT=$(abspath syn/timing.tcl) RUN_LOG_NAME_STEM=1_3_timing
+	@syn/summary $(SYN_WORK) $(TOP) base 1_synth
+
+# The reset is timed after placement, so this run synthesizes on its own.
+pnr:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	@mkdir -p $(SYN_WORK)
+	WPTR_TIME_RESET=1 $(SYN_FLOW) FLOW_VARIANT=pnr finish
+	WPTR_TIME_RESET=1 WPTR_TIMING_STAGE=6_final $(SYN_FLOW) FLOW_VARIANT=pnr \
+	  run RUN_SCRIPT=$(abspath syn/timing.tcl) RUN_LOG_NAME_STEM=6_3_timing
+	@syn/summary $(SYN_WORK) $(TOP) pnr 6_final

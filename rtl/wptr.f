@@ -16,3 +16,29 @@ rtl/egress/wptr_egress.sv
 rtl/audit/wptr_audit_claim.sv
 rtl/audit/wptr_audit_writer.sv
 rtl/audit/wptr_audit.sv
+rtl/instrument/wptr_instrument_m9.sv
+rtl/instrument/wptr_instrument_reference.sv
+rtl/instrument/wptr_instrument.sv
+rtl/account/wptr_account.sv
+rtl/bank/wptr_bank_decode.sv
+rtl/bank/wptr_bank_write.sv
+rtl/bank/wptr_bank_read.sv
+rtl/bank/wptr_bank.sv
+rtl/arith/wptr_arith_csa.sv
+rtl/arith/wptr_arith_adder.sv
+rtl/arith/wptr_arith_compare.sv
+rtl/arith/wptr_arith_delay.sv
+rtl/arith/wptr_arith_multiplier.sv
+rtl/arith/wptr_arith_divisible.sv
+rtl/arith/wptr_arith_tick_band.sv
+rtl/arith/wptr_arith_collar.sv
+rtl/arith/wptr_arith_stale.sv
+rtl/arith/wptr_arith_limits.sv
+rtl/arith/wptr_arith.sv
+rtl/decision/wptr_decision_pkg.sv
+rtl/decision/wptr_decision_ring.sv
+rtl/decision/wptr_decision_operands.sv
+rtl/decision/wptr_decision.sv
+rtl/csr/wptr_csr_pkg.sv
+rtl/csr/wptr_csr_query.sv
+rtl/csr/wptr_csr.sv
