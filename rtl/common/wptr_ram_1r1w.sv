@@ -17,6 +17,15 @@ module wptr_ram_1r1w #(
   // MAPPING
   localparam int unsigned FLOP_LIMIT_BITS = 4096;
 
+  // Simulation builds of large units define WPTR_SIM_FLAT_RAM to keep every
+  // array behavioural, because thousands of macro models take long to build.
+  // The macro tiling itself is covered by the RAM wrapper tests.
+`ifdef WPTR_SIM_FLAT_RAM
+  localparam bit FLAT = 1'b1;
+`else
+  localparam bit FLAT = 1'b0;
+`endif
+
   localparam int unsigned MAP_FLOPS = 0;
   localparam int unsigned MAP_RF_128X64 = 1;
   localparam int unsigned MAP_RF_64X64 = 2;
@@ -43,7 +52,7 @@ module wptr_ram_1r1w #(
     int unsigned best_map = MAP_RF_128X64;
     int unsigned best_count = tile_count(128, 64);
     int unsigned best_waste = tile_waste(128, 64);
-    if (DEPTH * WIDTH <= FLOP_LIMIT_BITS) return MAP_FLOPS;
+    if (FLAT || DEPTH * WIDTH <= FLOP_LIMIT_BITS) return MAP_FLOPS;
     if (beats(64, 64, best_count, best_waste)) begin
       best_map   = MAP_RF_64X64;
       best_count = tile_count(64, 64);

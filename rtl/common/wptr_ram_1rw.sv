@@ -16,6 +16,15 @@ module wptr_ram_1rw #(
   // MAPPING
   localparam int unsigned FLOP_LIMIT_BITS = 4096;
 
+  // Simulation builds of large units define WPTR_SIM_FLAT_RAM to keep every
+  // array behavioural, because thousands of macro models take long to build.
+  // The macro tiling itself is covered by the RAM wrapper tests.
+`ifdef WPTR_SIM_FLAT_RAM
+  localparam bit FLAT = 1'b1;
+`else
+  localparam bit FLAT = 1'b0;
+`endif
+
   localparam int unsigned MAP_FLOPS = 0;
   localparam int unsigned MAP_RAM_2048X39 = 1;
   localparam int unsigned MAP_RAM_256X256 = 2;
@@ -42,7 +51,7 @@ module wptr_ram_1rw #(
     int unsigned best_map = MAP_RAM_2048X39;
     int unsigned best_count = tile_count(2048, 39);
     int unsigned best_waste = tile_waste(2048, 39);
-    if (DEPTH * WIDTH <= FLOP_LIMIT_BITS) return MAP_FLOPS;
+    if (FLAT || DEPTH * WIDTH <= FLOP_LIMIT_BITS) return MAP_FLOPS;
     if (beats(256, 256, best_count, best_waste)) begin
       best_map   = MAP_RAM_256X256;
       best_count = tile_count(256, 256);

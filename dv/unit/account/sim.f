@@ -1,3 +1,4 @@
++define+WPTR_SIM_FLAT_RAM
 rtl/common/wptr_pkg.sv
 -f rtl/common/common.f
 -f rtl/common/common_sim.f
