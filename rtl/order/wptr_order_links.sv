@@ -1,0 +1,244 @@
+// Doubly linked list of live orders for each session, kept for the mass-cancel walker.
+module wptr_order_links
+  import wptr_pkg::*;
+  import wptr_order_links_pkg::*;
+(
+    input  logic                               clk,
+    input  logic                               rst_n,
+    input  links_op_t                          order_links_op_l0,
+    output links_result_t                      links_walker_result_l4,
+    output links_count_t  [STRATEGY_PORTS-1:0] links_csr_session_count
+);
+
+  localparam int unsigned READ_LATENCY = 2;
+  localparam int unsigned FORWARD_DEPTH = 3;  // writes still invisible to a read, stages l4 to l6
+
+  if (LINKS_RESULT_LATENCY != READ_LATENCY + 2) begin : g_bad_latency
+    $error("wptr_order_links: result stage does not match LINKS_RESULT_LATENCY");
+  end
+
+  typedef struct packed {
+    slot_t      address;
+    next_link_t link;
+  } next_write_t;
+
+  typedef struct packed {
+    slot_t address;
+    slot_t prev;
+  } prev_write_t;
+
+  // OPERATION PIPELINE
+  links_op_t links_op_l1;
+  links_op_t links_op_l2;
+  links_op_t links_op_l3;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      links_op_l1 <= '0;
+      links_op_l2 <= '0;
+      links_op_l3 <= '0;
+    end else begin
+      links_op_l1 <= order_links_op_l0;
+      links_op_l2 <= links_op_l1;
+      links_op_l3 <= links_op_l2;
+    end
+  end
+
+  // LINK RAMS
+  logic next_read_enable_l1;
+  logic prev_read_enable_l1;
+  next_link_t next_read_l3;
+  slot_t prev_read_l3;
+
+  logic [FORWARD_DEPTH-1:0] next_write_valid_q;  // index 0 is stage l4
+  next_write_t next_write_q[FORWARD_DEPTH];
+  logic [FORWARD_DEPTH-1:0] prev_write_valid_q;
+  prev_write_t prev_write_q[FORWARD_DEPTH];
+
+  assign next_read_enable_l1 = links_op_l1.valid &&
+      (links_op_l1.kind == LINKS_REMOVE || links_op_l1.kind == LINKS_READ_NEXT);
+  assign prev_read_enable_l1 = links_op_l1.valid && links_op_l1.kind == LINKS_REMOVE;
+
+  wptr_ram_1r1w #(
+      .DEPTH(ORDER_SLOTS),
+      .WIDTH($bits(next_link_t)),
+      .READ_LATENCY(READ_LATENCY)
+  ) u_next_ram (
+      .clk(clk),
+      .read_enable(next_read_enable_l1),
+      .read_address(links_op_l1.slot),
+      .read_data(next_read_l3),
+      .write_enable(next_write_valid_q[0]),
+      .write_address(next_write_q[0].address),
+      .write_data(next_write_q[0].link)
+  );
+
+  wptr_ram_1r1w #(
+      .DEPTH(ORDER_SLOTS),
+      .WIDTH(SLOT_W),
+      .READ_LATENCY(READ_LATENCY)
+  ) u_prev_ram (
+      .clk(clk),
+      .read_enable(prev_read_enable_l1),
+      .read_address(links_op_l1.slot),
+      .read_data(prev_read_l3),
+      .write_enable(prev_write_valid_q[0]),
+      .write_address(prev_write_q[0].address),
+      .write_data(prev_write_q[0].prev)
+  );
+
+  // FORWARDING
+  // A read in l1 misses the writes of the three operations directly ahead,
+  // so those are taken from the write history, the youngest winning.
+  next_link_t next_link_l3;
+  slot_t prev_link_l3;
+
+  always_comb begin
+    next_link_l3 = next_read_l3;
+    prev_link_l3 = prev_read_l3;
+    for (int age = FORWARD_DEPTH - 1; age >= 0; age--) begin
+      if (next_write_valid_q[age] && next_write_q[age].address == links_op_l3.slot) begin
+        next_link_l3 = next_write_q[age].link;
+      end
+      if (prev_write_valid_q[age] && prev_write_q[age].address == links_op_l3.slot) begin
+        prev_link_l3 = prev_write_q[age].prev;
+      end
+    end
+  end
+
+  // LIST UPDATE
+  next_link_t head_q[STRATEGY_PORTS];
+  links_count_t count_q[STRATEGY_PORTS];
+
+  next_link_t head_l3;
+  logic remove_head_l3;
+  logic next_write_l3;
+  next_write_t next_write_data_l3;
+  logic prev_write_l3;
+  prev_write_t prev_write_data_l3;
+  logic head_write_l3;
+  next_link_t head_new_l3;
+  logic count_up_l3;
+  logic count_down_l3;
+  links_result_t result_l3;
+
+  assign head_l3 = head_q[links_op_l3.session];
+  assign remove_head_l3 = !head_l3.list_end && head_l3.slot == links_op_l3.slot;
+
+  always_comb begin
+    next_write_l3 = 1'b0;
+    next_write_data_l3.address = links_op_l3.slot;
+    next_write_data_l3.link = head_l3;
+    prev_write_l3 = 1'b0;
+    prev_write_data_l3.address = head_l3.slot;
+    prev_write_data_l3.prev = links_op_l3.slot;
+    head_write_l3 = 1'b0;
+    head_new_l3.list_end = 1'b0;
+    head_new_l3.slot = links_op_l3.slot;
+    head_new_l3.generation = links_op_l3.generation;
+    count_up_l3 = 1'b0;
+    count_down_l3 = 1'b0;
+    result_l3.valid = 1'b0;
+    result_l3.link = head_l3;
+
+    if (links_op_l3.valid) begin
+      case (links_op_l3.kind)
+        LINKS_INSERT: begin
+          next_write_l3 = 1'b1;
+          prev_write_l3 = !head_l3.list_end;
+          head_write_l3 = 1'b1;
+          count_up_l3   = 1'b1;
+        end
+
+        // The removed node keeps its own links so that a walker on it can step off.
+        LINKS_REMOVE: begin
+          count_down_l3 = 1'b1;
+          if (remove_head_l3) begin
+            head_write_l3 = 1'b1;
+            head_new_l3   = next_link_l3;
+          end else begin
+            next_write_l3 = 1'b1;
+            next_write_data_l3.address = prev_link_l3;
+            next_write_data_l3.link = next_link_l3;
+            prev_write_l3 = !next_link_l3.list_end;
+            prev_write_data_l3.address = next_link_l3.slot;
+            prev_write_data_l3.prev = prev_link_l3;
+          end
+        end
+
+        LINKS_READ_HEAD: begin
+          result_l3.valid = 1'b1;
+        end
+
+        LINKS_READ_NEXT: begin
+          result_l3.valid = 1'b1;
+          result_l3.link  = next_link_l3;
+        end
+
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  // HEADS AND COUNTS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int session = 0; session < STRATEGY_PORTS; session++) begin
+        head_q[session]  <= '{list_end: 1'b1, slot: '0, generation: '0};
+        count_q[session] <= '0;
+      end
+    end else begin
+      if (head_write_l3) begin
+        head_q[links_op_l3.session] <= head_new_l3;
+      end
+      if (count_up_l3) begin
+        count_q[links_op_l3.session] <= count_q[links_op_l3.session] + 1'b1;
+      end else if (count_down_l3) begin
+        count_q[links_op_l3.session] <= count_q[links_op_l3.session] - 1'b1;
+      end
+    end
+  end
+
+  for (genvar session = 0; session < STRATEGY_PORTS; session++) begin : g_count
+    assign links_csr_session_count[session] = count_q[session];
+  end
+
+  // WRITE HISTORY
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_write_valid_q <= '0;
+      prev_write_valid_q <= '0;
+    end else begin
+      next_write_valid_q <= {next_write_valid_q[FORWARD_DEPTH-2:0], next_write_l3};
+      prev_write_valid_q <= {prev_write_valid_q[FORWARD_DEPTH-2:0], prev_write_l3};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (next_write_l3) begin
+      next_write_q[0] <= next_write_data_l3;
+    end
+    if (prev_write_l3) begin
+      prev_write_q[0] <= prev_write_data_l3;
+    end
+    for (int age = 1; age < FORWARD_DEPTH; age++) begin
+      if (next_write_valid_q[age-1]) begin
+        next_write_q[age] <= next_write_q[age-1];
+      end
+      if (prev_write_valid_q[age-1]) begin
+        prev_write_q[age] <= prev_write_q[age-1];
+      end
+    end
+  end
+
+  // RESULT
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      links_walker_result_l4 <= '0;
+    end else begin
+      links_walker_result_l4 <= result_l3;
+    end
+  end
+
+endmodule
