@@ -45,7 +45,8 @@ UNIT_TOPS := \
   wptr_bank \
   wptr_arith \
   wptr_decision \
-  wptr_csr
+  wptr_csr \
+  wptr_order_links
 LINT_TOPS ?= $(PRIMITIVE_TOPS) $(UNIT_TOPS)
 ELAB_TOPS ?= $(LINT_TOPS)
 

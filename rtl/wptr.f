@@ -42,3 +42,5 @@ rtl/decision/wptr_decision.sv
 rtl/csr/wptr_csr_pkg.sv
 rtl/csr/wptr_csr_query.sv
 rtl/csr/wptr_csr.sv
+rtl/order/wptr_order_links_pkg.sv
+rtl/order/wptr_order_links.sv
