@@ -25,7 +25,7 @@ top-level test plan (``dv/top/test_plan.rst``).
      - Young-order match window. The base is the live index order, or else
        the accepted young match, known by stage 19 because transactions of
        one session are at least three cycles apart.
-     - ``order`` unit test cases at 3 and 8 cycles; top-level case planned
+     - Live-order table not built yet; top-level case planned
    * - R2
      - Mass-cancel steps meet venue busy or venue down and are lost.
      - high
@@ -47,7 +47,7 @@ top-level test plan (``dv/top/test_plan.rst``).
      - high
      - Any report that ends an order releases its whole reservation,
        including a pending extra.
-     - ``order`` unit test; ``model`` self-test; top-level case planned
+     - ``model`` self-test; top-level case planned
    * - R5
      - 100 at 20 replaced by 300 at 10, a fill of 50 before the ack. The ack
        settles above what was held.
@@ -62,14 +62,15 @@ top-level test plan (``dv/top/test_plan.rst``).
        32,768 buckets of 4 ways.
      - high
      - 2 x 16,384 buckets of 8 ways and the reason order index full.
-     - ``order`` unit churn test; top-level churn planned
+     - Live-order table not built yet; top-level churn planned
    * - R7
      - A single-choice position hash rejects too many new keys at a quarter
        load.
      - medium
      - Two candidate buckets of 4 ways, placement rule in the
        specification.
-     - ``position`` unit bucket-full case
+     - ``model`` self-test (bucket full, release, insert); position store
+       not built yet
    * - R8
      - An order in the first cycle after the init sweep meets undefined
        tables, and a pre-reset fill lands on a new order with a reused
@@ -77,7 +78,8 @@ top-level test plan (``dv/top/test_plan.rst``).
      - high
      - The gate leaves reset closed, gate closed outranks every
        table-driven reason, and handles carry a host-written epoch.
-     - Top-level reset case planned
+     - ``ingress`` and ``ingress_chain`` tests (first transfer at cycle
+       4,096), ``decision`` test (gate closed); top-level reset case planned
    * - R9
      - Feed updates, kill writes, credit returns and ring pointer writes
        change outcomes by cycle timing that a serial model cannot see.
@@ -99,7 +101,9 @@ top-level test plan (``dv/top/test_plan.rst``).
      - medium
      - One array per level, kill bits in flops, separate next and prev
        RAMs, a free-list stack of its own with prefetched slots.
-     - ``position`` and ``order`` unit tests at full rate
+     - ``account`` test (kill bits), ``order_links`` test (next and prev
+       RAMs at one operation per cycle); position store and free list not
+       built yet
    * - R12
      - The replace increase and the headroom compare are two wide carry
        chains in D-1.
@@ -112,7 +116,7 @@ top-level test plan (``dv/top/test_plan.rst``).
        filled quantity.
      - low
      - Every transaction that reads an order takes stage E's newest value.
-     - ``order`` unit test (fill then replace, ack then replace)
+     - Live-order table not built yet; top-level case planned
    * - R14
      - A commit moves account 7 from group 1 to group 2 while an order of it
        is live. The cancel releases 1,000 from group 2, and group 1 keeps
@@ -130,7 +134,7 @@ top-level test plan (``dv/top/test_plan.rst``).
      - A live index order at E is the base and overrides young matches.
        Otherwise the base is the young match that was accepted, which is
        known by stage 19.
-     - ``order`` unit test; top-level case planned
+     - Live-order table not built yet; top-level case planned
    * - R16
      - The venue refuses a cancel. With no cancel-reject report the order
        stays cancel-pending, and cannot be cancelled again or reached by a
@@ -139,7 +143,7 @@ top-level test plan (``dv/top/test_plan.rst``).
      - Report type 0x27 cancel reject clears cancel-pending and leaves the
        order and its reservation. The order is eligible for the next
        mass-cancel pass.
-     - ``order`` unit test; ``model`` self-test
+     - ``model`` self-test; top-level case planned
    * - R17
      - One venue is down with its FIFO full. The mass-cancel walk waits for
        its credit and never cancels the session's orders on venues that are
@@ -163,4 +167,4 @@ top-level test plan (``dv/top/test_plan.rst``).
      - medium
      - A replace ack with *T'* - *F* <= 0 ends the order and releases its
        whole reservation.
-     - ``order`` unit test; ``model`` self-test
+     - ``model`` self-test; top-level case planned

@@ -63,12 +63,12 @@ def mutate(text):
 
 
 def candidates(unit):
-    folder = os.path.join(ROOT, "rtl", unit)
+    tracked = subprocess.run(["git", "-C", ROOT, "ls-files", f"rtl/{unit}"],
+                             capture_output=True, text=True, check=True).stdout.split()
     found = []
-    for name in sorted(os.listdir(folder)):
-        if not name.endswith(".sv") or name.endswith("_checker.sv"):
+    for path in sorted(tracked):
+        if not path.endswith(".sv") or path.endswith("_checker.sv"):
             continue
-        path = os.path.join("rtl", unit, name)
         with open(os.path.join(ROOT, path)) as handle:
             for number, text in enumerate(handle, start=1):
                 if SKIP.match(text) or mutate(text) is None:
