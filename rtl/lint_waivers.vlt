@@ -1,4 +1,5 @@
 `verilator_config
 
-// The package holds constants for every unit, so any one top leaves most unused.
-lint_off -rule UNUSEDPARAM -file "*rtl/common/wptr_pkg.sv"
+// A package holds constants for a whole unit or for every unit, and the file
+// list elaborates every package for any top, so any one top leaves most unused.
+lint_off -rule UNUSEDPARAM -file "*rtl/*_pkg.sv"
