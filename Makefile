@@ -46,7 +46,8 @@ UNIT_TOPS := \
   wptr_arith \
   wptr_decision \
   wptr_csr \
-  wptr_order_links
+  wptr_order_links \
+  wptr_rate
 LINT_TOPS ?= $(PRIMITIVE_TOPS) $(UNIT_TOPS)
 ELAB_TOPS ?= $(LINT_TOPS)
 

@@ -44,3 +44,7 @@ rtl/csr/wptr_csr_query.sv
 rtl/csr/wptr_csr.sv
 rtl/order/wptr_order_links_pkg.sv
 rtl/order/wptr_order_links.sv
+rtl/rate/wptr_rate_pkg.sv
+rtl/rate/wptr_rate_prepare.sv
+rtl/rate/wptr_rate_bucket.sv
+rtl/rate/wptr_rate.sv
