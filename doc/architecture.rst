@@ -41,7 +41,7 @@ Units
      - Notional trees, overflow, lot, tick, collar, staleness, order limits
    * - Rate limiter
      - ``rtl/rate``
-     - Session and account buckets (not built yet)
+     - Session and account buckets
    * - Decision
      - ``rtl/decision``
      - Vote selection, reason priority, kill, links, gate closed
@@ -240,7 +240,7 @@ State and RAMs
    * - Account rate state
      - 4,096
      - 1R1W
-     - Not built yet
+     - Zeroed by the init sweep
 
 RAMs are reached only through ``wptr_ram_1r1w`` and ``wptr_ram_1rw``. Arrays
 of up to 4,096 bits become flops. Larger ones are tiled from the PDK macros:

@@ -735,8 +735,6 @@ that is accepted sets TAT = max(TAT, *t*) + *I* in both buckets. A bucket with
 disabled), account buckets from the account entry. Cancels and reports take
 no token.
 
-The rate limiter is specified here but not built yet.
-
 Kill, disconnect, gate closed and fail-closed
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

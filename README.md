@@ -82,6 +82,8 @@ level, so nothing below has run end to end.
   exposure query and the interrupt.
 - Session order lists: per-session doubly linked lists with forwarding, for
   the mass-cancel walker.
+- Rate limiter: session and account token buckets in virtual-scheduling form,
+  both outcomes of the transaction ahead at D-1, same key back to back.
 - Reference model: the serial machine of the specification, with its own
   self-test of directed scenarios.
 
@@ -105,7 +107,7 @@ measured yet.
 ## Known issues
 
 - Not built yet: live-order table (client-ID index, order storage, free
-  list, stage E), position and exposure store, rate limiter, mass cancel and
+  list, stage E), position and exposure store, mass cancel and
   cancel-on-disconnect, counters, and the top level `wptr_top`.
 - The top-level testbench in `dv/top` compiles but has never run, because
   there is no top level. Its test plan is `dv/top/test_plan.rst`.
