@@ -1,0 +1,35 @@
+SYN_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+TOP ?= wptr_top
+SYN_FILE_LIST ?= $(SYN_ROOT)/rtl/wptr.f
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(TOP)
+
+# DESIGN FILES
+# A block not yet in the shipped list can bring its own, as SYN_EXTRA_FILES_<top>.
+SYN_LISTED_FILES := $(shell $(SYN_ROOT)/syn/list_files $(SYN_ROOT) $(SYN_FILE_LIST))
+export VERILOG_FILES = $(SYN_LISTED_FILES) $(filter-out $(SYN_LISTED_FILES),$(SYN_EXTRA_FILES_$(TOP)))
+export SDC_FILE = $(SYN_ROOT)/syn/constraints.sdc
+
+# SYNTHESIS
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE =
+
+# MACROS
+# The simulation models give the names, and synthesis sees only the Liberty views.
+SYN_MACROS = $(basename $(notdir $(wildcard $(SYN_ROOT)/rtl/macros/*.sv)))
+export ADDITIONAL_LEFS = $(foreach macro,$(SYN_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(SYN_MACROS),$(LIB_DIR)/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# CORNERS
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# FLOORPLAN
+export CORE_UTILIZATION ?= 40
+export MACRO_PLACE_HALO = 2 2

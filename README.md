@@ -99,6 +99,21 @@ wrappers is tested by the `ram` test.
 | Arithmetic latency, every type and operand | fixed | 12 cycles | `make test TESTS=arith` |
 | Mutants killed | 30 drawn, at most 2 waived | see `dv/mutants/mutants.tsv` | `make mutants` |
 
+Synthesis of single units before placement (`make synth TOP=<unit>`, ASAP7,
+2,604 ps clock, 30% input and output delays, ideal clock, no wire load):
+
+| Unit | Cells | Worst setup slack, WC |
+|---|---|---|
+| `wptr_arbiter` | 7,902 | 640.9 ps |
+| `wptr_sequencer` | 4,022 | 19.9 ps |
+| `wptr_ingress_port` | 6,518 | 1,022.4 ps |
+| `wptr_egress` | 199,825 | 736.3 ps |
+| `wptr_audit` | 14,079 | 1,021.5 ps |
+| `wptr_arith` | 219,705 | 907.4 ps |
+
+`make pnr TOP=wptr_sequencer` routed with 42.2 ps setup slack at WC, 2.3 ps
+hold slack at BC and no DRC violation. The other units were not placed.
+
 The latency of 26 cycles from last ingress beat to first egress beat, the
 throughput of one transaction per cycle, the kill bound and the commit
 without a lost cycle are targets of the top level and have not been
@@ -112,8 +127,12 @@ measured yet.
 - The top-level testbench in `dv/top` compiles but has never run, because
   there is no top level. Its test plan is `dv/top/test_plan.rst`.
 - No latency, throughput or kill-timing figure of the whole gate exists.
-- `make synth`, `make pnr`, coverage and formal targets do not exist yet. No
-  timing figure at 384 MHz exists for any unit.
+- Coverage and formal targets do not exist yet. `make synth` has run on six
+  units only, not on the whole design. The sequencer's CRC-32C index hash is
+  a chain of about 29 XOR gates with 19.9 ps of setup slack before placement,
+  and should be rebalanced or registered. Hold slack before clock-tree
+  synthesis is -10 ps on input ports wired straight to flops, because the
+  minimum input delay is 0.
 - `MASS_CANCEL`, `MASS_CANCEL_STATUS` and `COUNTER[n]` answer SLVERR until
   their parts are built.
 - Every RAM larger than 4,096 bits is tiled from fakeram and fakeregfile
