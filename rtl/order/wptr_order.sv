@@ -1,0 +1,535 @@
+// Live-order table: client-ID index, order storage, free slots, stage E and order votes.
+module wptr_order
+  import wptr_pkg::*;
+  import wptr_order_pkg::*;
+  import wptr_order_links_pkg::*;
+(
+    input  logic                    clk,
+    input  logic                    rst_n,
+    input  logic                    init_active,
+    input  logic             [11:0] init_address,
+    input  txn_t                    sequencer_order_txn_s1,
+    input  epoch_t                  csr_order_epoch,
+    input  logic                    csr_order_epoch_write,
+    // verilator lint_off UNUSEDSIGNAL
+    input  instrument_attr_t        instrument_decision_attr_s7,
+    input  account_attr_t           account_decision_attr_s7,
+    // verilator lint_on UNUSEDSIGNAL
+    output order_view_t             order_decision_view_s7,
+    output position_op_t            order_position_op_s19,
+    output position_apply_t         order_position_apply_s20,
+    input  extra_notional_t         position_order_extra_notional_s21,
+    input  extra_notional_t         position_order_extra_notional_s22,
+    output vote_t                   order_decision_vote_s21,
+    input  logic                    decision_order_accept_s22,
+    output handle_t                 order_decision_handle_s22,
+    output live_count_t             order_csr_live_count,
+    output links_op_t               order_links_op_s22
+);
+
+  localparam int unsigned CREATION_W = $bits(order_creation_t);
+  localparam int unsigned STATE_W = $bits(order_state_t);
+
+  // EPOCH
+  // A write in cycle c applies from the transaction sequenced in c + 2, which
+  // is in stage 1 in c + 3.
+  epoch_t epoch_q;
+  epoch_t epoch_d1_q;
+  epoch_t epoch_s1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      epoch_q <= '0;
+      epoch_d1_q <= '0;
+      epoch_s1 <= '0;
+    end else begin
+      if (csr_order_epoch_write) begin
+        epoch_q <= csr_order_epoch;
+      end
+      epoch_d1_q <= epoch_q;
+      epoch_s1   <= epoch_d1_q;
+    end
+  end
+
+  // PIPELINE STATE
+  order_track_t track_q[2:TRACK_LAST];
+  order_track_t track_next[1:TRACK_LAST-1];
+  order_young_t young_q[2:YOUNG_LAST];
+  order_forward_t forward_q[FORWARD_FIRST:FORWARD_LAST];
+  order_history_t history_q[HISTORY_FIRST:HISTORY_LAST];
+  order_history_t history_s22;
+
+  // STAGE 1: DECODE AND YOUNG-ORDER MATCH
+  order_track_t track_s1;
+
+  always_comb begin
+    // verilator lint_off UNUSEDSIGNAL
+    txn_t txn;
+    order_young_t candidate;
+    // verilator lint_on UNUSEDSIGNAL
+    txn = sequencer_order_txn_s1;
+    candidate = '0;
+    track_s1 = '0;
+    track_s1.valid = txn.valid;
+    track_s1.malformed = txn.malformed;
+    track_s1.session = txn.session;
+    track_s1.side = txn.side;
+    track_s1.venue = txn.venue;
+    track_s1.report_venue = txn.report_venue;
+    track_s1.instrument = txn.instrument;
+    track_s1.account = txn.account;
+    track_s1.client_order_id = txn.client_order_id;
+    track_s1.price = txn.price;
+    track_s1.quantity = txn.quantity;
+    track_s1.handle = txn.handle;
+    track_s1.epoch = epoch_s1;
+    track_s1.bucket0 = txn.index_bucket0;
+    track_s1.bucket1 = txn.index_bucket1;
+
+    track_s1.kind = CLASS_IDLE;
+    if (txn.valid) begin
+      if (txn.source < SOURCE_REPORT_BASE) begin
+        track_s1.kind = CLASS_OTHER;
+        if (!txn.malformed) begin
+          case (txn.record_type)
+            TYPE_NEW_ORDER: track_s1.kind = CLASS_NEW;
+            TYPE_CANCEL: track_s1.kind = CLASS_CANCEL;
+            TYPE_REPLACE: track_s1.kind = CLASS_REPLACE;
+            default: track_s1.kind = CLASS_OTHER;
+          endcase
+        end
+      end else if (txn.source < SOURCE_MASS_CANCEL) begin
+        track_s1.kind = CLASS_REPORT;
+      end else if (txn.source == SOURCE_MASS_CANCEL) begin
+        track_s1.kind = CLASS_STEP;
+      end else if (txn.source == SOURCE_HOST_QUERY) begin
+        track_s1.kind = CLASS_QUERY;
+      end
+    end
+
+    track_s1.report.new_ack = txn.record_type == TYPE_NEW_ACK;
+    track_s1.report.replace_ack = txn.record_type == TYPE_REPLACE_ACK;
+    track_s1.report.replace_reject = txn.record_type == TYPE_REPLACE_REJECT;
+    track_s1.report.fill = txn.record_type == TYPE_FILL;
+    track_s1.report.canceled = txn.record_type == TYPE_CANCELED;
+    track_s1.report.rejected = txn.record_type == TYPE_REJECTED;
+    track_s1.report.cancel_reject = txn.record_type == TYPE_CANCEL_REJECT;
+
+    if (track_s1.kind == CLASS_NEW || track_s1.kind == CLASS_CANCEL
+        || track_s1.kind == CLASS_REPLACE) begin
+      for (int distance = 1; distance <= YOUNG_SPAN; distance++) begin
+        candidate = young_q[1+distance];
+        track_s1.young_match[distance] = candidate.new_order && candidate.session == txn.session
+            && candidate.client_order_id == txn.client_order_id;
+        track_s1.young_header[distance] = candidate.account == txn.account
+            && candidate.instrument == txn.instrument && candidate.side == txn.side
+            && candidate.venue == txn.venue;
+      end
+    end
+  end
+
+  // INDEX
+  logic index_hit_s4;
+  slot_t index_slot_s4;
+  generation_t index_generation_s4;
+  index_update_e index_update_s19;
+  logic index_full_if_ahead_commits_s20;
+  logic index_full_if_ahead_rejected_s20;
+  logic index_commit_s22;
+  index_entry_t index_entry_s22;
+  index_location_t placement_s22;
+  // verilator lint_off UNUSEDSIGNAL
+  logic placement_valid_s22;  // checked by the bound checker
+  // verilator lint_on UNUSEDSIGNAL
+
+  wptr_order_index u_index (
+      .clk(clk),
+      .rst_n(rst_n),
+      .init_active(init_active),
+      .init_address(init_address),
+      .lookup_valid_s1(track_s1.kind == CLASS_NEW || track_s1.kind == CLASS_CANCEL
+                       || track_s1.kind == CLASS_REPLACE),
+      .lookup_session_s1(track_s1.session),
+      .lookup_client_order_id_s1(track_s1.client_order_id),
+      .lookup_bucket0_s1(track_s1.bucket0),
+      .lookup_bucket1_s1(track_s1.bucket1),
+      .index_hit_s4(index_hit_s4),
+      .index_slot_s4(index_slot_s4),
+      .index_generation_s4(index_generation_s4),
+      .update_s19(index_update_s19),
+      .update_bucket0_s19(track_q[STAGE_OP].bucket0),
+      .update_bucket1_s19(track_q[STAGE_OP].bucket1),
+      .update_location_s19(track_q[STAGE_OP].creation.location),
+      .index_full_if_ahead_commits_s20(index_full_if_ahead_commits_s20),
+      .index_full_if_ahead_rejected_s20(index_full_if_ahead_rejected_s20),
+      .decision_order_accept_s22(decision_order_accept_s22),
+      .commit_s22(index_commit_s22),
+      .insert_entry_s22(index_entry_s22),
+      .placement_s22(placement_s22),
+      .placement_valid_s22(placement_valid_s22)
+  );
+
+  always_comb begin
+    index_update_s19 = INDEX_KEEP;
+    if (track_q[STAGE_OP].valid) begin
+      if (track_q[STAGE_OP].kind == CLASS_NEW) begin
+        index_update_s19 = INDEX_INSERT;
+      end else if (track_q[STAGE_OP].report_applied && track_q[STAGE_OP].view.report_ends) begin
+        index_update_s19 = INDEX_REMOVE;
+      end
+    end
+  end
+
+  // STAGE 4: STORAGE READ
+  order_track_t track_s4;
+
+  always_comb begin
+    track_s4 = track_q[STAGE_STORE_READ];
+    track_s4.index_hit = index_hit_s4;
+    track_s4.index_slot = index_slot_s4;
+    track_s4.index_generation = index_generation_s4;
+    if (track_s4.kind == CLASS_REPORT || track_s4.kind == CLASS_STEP) begin
+      track_s4.slot = track_s4.handle.slot;
+    end else if (index_hit_s4) begin
+      track_s4.slot = index_slot_s4;
+    end else begin
+      track_s4.slot = '0;
+    end
+  end
+
+  order_creation_t creation_s6;
+  order_state_t state_s6;
+  logic store_write_s22;
+  slot_t store_slot_s22;
+  order_state_t state_write_s22;
+  logic creation_write_s22;
+  order_creation_t creation_write_data_s22;
+
+  wptr_ram_1r1w #(
+      .DEPTH(ORDER_SLOTS),
+      .WIDTH(CREATION_W),
+      .READ_LATENCY(2)
+  ) u_creation_ram (
+      .clk(clk),
+      .read_enable(track_s4.valid),
+      .read_address(track_s4.slot),
+      .read_data(creation_s6),
+      .write_enable(creation_write_s22),
+      .write_address(store_slot_s22),
+      .write_data(creation_write_data_s22)
+  );
+
+  wptr_ram_1r1w #(
+      .DEPTH(ORDER_SLOTS),
+      .WIDTH(STATE_W),
+      .READ_LATENCY(2)
+  ) u_state_ram (
+      .clk(clk),
+      .read_enable(track_s4.valid),
+      .read_address(track_s4.slot),
+      .read_data(state_s6),
+      .write_enable(store_write_s22),
+      .write_address(store_slot_s22),
+      .write_data(state_write_s22)
+  );
+
+  // STAGE 6: E
+  order_track_t track_e;
+  logic free_head_valid;
+  slot_t free_head_slot;
+  generation_t free_head_generation;
+  live_count_t free_untouched;
+
+  wptr_order_resolve u_resolve (
+      .track_s6(track_q[STAGE_STORE_DATA]),
+      .creation_s6(creation_s6),
+      .state_s6(state_s6),
+      .forward(forward_q),
+      .young(young_q[FORWARD_FIRST:FORWARD_FIRST+YOUNG_SPAN-1]),
+      .history(history_q),
+      .untouched(free_untouched),
+      .track_e(track_e)
+  );
+
+  assign order_decision_view_s7 = track_q[STAGE_E].view;
+
+  // STAGE 7: ATTRIBUTES OF A NEW ORDER
+  order_track_t track_s7;
+
+  always_comb begin
+    track_s7 = track_q[STAGE_E];
+    track_s7.group = account_decision_attr_s7.group;
+    track_s7.firm = account_decision_attr_s7.firm;
+    track_s7.m9 = instrument_decision_attr_s7.m9;
+  end
+
+  // STAGE 18: YOUNG BASE CANDIDATE
+  // A young base is the accepted new order among the window matches. All of
+  // them are decided by stage 19. The one three cycles ahead is decided only
+  // in stage 19, so it is kept as the fallback candidate.
+  order_track_t track_s18;
+
+  always_comb begin
+    order_track_t track;
+    logic certain;
+    logic [4:0] distance_found;
+    quantity_t base_total;
+    // verilator lint_off UNUSEDSIGNAL
+    order_young_t candidate;
+    // verilator lint_on UNUSEDSIGNAL
+    track = track_q[STAGE_YOUNG_PICK];
+    certain = 1'b0;
+    distance_found = '0;
+    for (int distance = YOUNG_SPAN; distance >= 4; distance--) begin
+      if (track.young_match[distance] && (distance == 4 ? history_s22.created :
+                                          history_q[STAGE_YOUNG_PICK+distance].created)) begin
+        certain = 1'b1;
+        distance_found = 5'(distance);
+      end
+    end
+    if (!certain && track.young_match[3]) begin
+      distance_found = 5'd3;
+    end
+    candidate = young_q[STAGE_YOUNG_PICK+int'(distance_found)];
+    track.young_certain = certain;
+    track.young_distance = distance_found;
+    track.young_header_match = distance_found != '0 && track.young_header[distance_found];
+    track.young_price = candidate.price;
+    track.young_quantity = candidate.quantity;
+    track.young_quantity = candidate.quantity;
+    base_total = track.base_live ? track.state.total : candidate.quantity;
+    track.extra_quantity = track.quantity > base_total ? track.quantity - base_total : '0;
+    track_s18 = track;
+  end
+
+  // STAGE 19: EXPOSURE OPERATION
+  order_track_t track_s19;
+
+  always_comb begin
+    track_s19 = track_q[STAGE_OP];
+    track_s19.young_found = track_s19.young_certain
+        || track_s19.young_distance == 5'd3 && history_s22.created;
+  end
+
+  always_comb begin
+    // verilator lint_off UNUSEDSIGNAL
+    order_track_t track;
+    // verilator lint_on UNUSEDSIGNAL
+    track = track_s19;
+    order_position_op_s19 = '0;
+    if (track.valid) begin
+      case (track.kind)
+        CLASS_NEW: begin
+          order_position_op_s19.valid = 1'b1;
+          order_position_op_s19.kind = EXPOSURE_CHECK;
+          order_position_op_s19.insert = 1'b1;
+          order_position_op_s19.side = track.side;
+          order_position_op_s19.increase_quantity = track.quantity;
+        end
+        CLASS_REPLACE: begin
+          order_position_op_s19.valid = 1'b1;
+          order_position_op_s19.kind = EXPOSURE_CHECK;
+          order_position_op_s19.replace = 1'b1;
+          order_position_op_s19.side = track.side;
+          if (track.base_live) begin
+            order_position_op_s19.increase_quantity = track.extra_quantity;
+          end else if (track.young_found) begin
+            order_position_op_s19.young_base = 1'b1;
+            order_position_op_s19.young_distance = track.young_distance;
+            order_position_op_s19.increase_quantity = track.extra_quantity;
+          end
+        end
+        CLASS_REPORT: begin
+          if (track.report_applied) begin
+            order_position_op_s19.valid = 1'b1;
+            order_position_op_s19.kind  = EXPOSURE_APPLY;
+            order_position_op_s19.side  = track.creation.side;
+            if (track.report.fill) begin
+              order_position_op_s19.notional_mode = track.view.report_ends ? NOTIONAL_RELEASE_B :
+                  NOTIONAL_RELEASE_A;
+              order_position_op_s19.net_change = track.creation.side == SIDE_BUY ?
+                  (POSITION_W + 1)'(track.quantity) : -(POSITION_W + 1)'(track.quantity);
+            end else if (track.report.replace_ack) begin
+              order_position_op_s19.notional_mode = track.view.report_ends ? NOTIONAL_RELEASE_B :
+                  NOTIONAL_SETTLE;
+            end else if (track.report.canceled || track.report.rejected) begin
+              order_position_op_s19.notional_mode = NOTIONAL_RELEASE_B;
+            end else begin
+              order_position_op_s19.notional_mode = NOTIONAL_KEEP;
+            end
+          end
+        end
+        CLASS_QUERY: begin
+          order_position_op_s19.valid = 1'b1;
+          order_position_op_s19.kind  = EXPOSURE_QUERY;
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  // STAGE 20: D-1
+  order_track_t track_d1;
+  live_count_t live_count_q;
+  logic new_commit_s22;
+  logic end_commit_s22;
+
+  wptr_order_decide u_decide (
+      .track_s20(track_q[STAGE_D1]),
+      .track_s21(track_q[STAGE_D]),
+      .history_s22(history_s22),
+      .history(history_q),
+      .extra_notional_s21(position_order_extra_notional_s21),
+      .live_count(live_count_q),
+      .live_increment_s22(new_commit_s22),
+      .live_decrement_s22(end_commit_s22),
+      .index_full_if_ahead_commits_s20(index_full_if_ahead_commits_s20),
+      .index_full_if_ahead_rejected_s20(index_full_if_ahead_rejected_s20),
+      .track_d1(track_d1),
+      .apply_s20(order_position_apply_s20)
+  );
+
+  // STAGE 21: OUTCOME OF THE TRANSACTION AHEAD
+  order_track_t track_s21;
+
+  assign order_decision_vote_s21 = track_q[STAGE_D].vote;
+
+  always_comb begin
+    track_s21 = track_q[STAGE_D];
+    track_s21.flags = decision_order_accept_s22 ? track_s21.flags_if_ahead_commits :
+        track_s21.flags_if_ahead_rejected;
+  end
+
+  // STAGE 22: COMMIT
+  order_track_t track_s22;
+  // verilator lint_off UNUSEDSIGNAL
+  logic setter_commit_s22;  // checked by the bound checker
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign track_s22 = track_q[STAGE_COMMIT];
+  assign index_commit_s22 = new_commit_s22 || end_commit_s22;
+
+  wptr_order_commit u_commit (
+      .track_s22(track_s22),
+      .decision_order_accept_s22(decision_order_accept_s22),
+      .extra_notional_s22(position_order_extra_notional_s22),
+      .free_head_valid(free_head_valid),
+      .free_head_slot(free_head_slot),
+      .free_head_generation(free_head_generation),
+      .placement_s22(placement_s22),
+      .new_commit_s22(new_commit_s22),
+      .setter_commit_s22(setter_commit_s22),
+      .end_commit_s22(end_commit_s22),
+      .store_write_s22(store_write_s22),
+      .store_slot_s22(store_slot_s22),
+      .state_write_s22(state_write_s22),
+      .creation_write_s22(creation_write_s22),
+      .creation_write_data_s22(creation_write_data_s22),
+      .index_entry_s22(index_entry_s22),
+      .history_s22(history_s22),
+      .handle_s22(order_decision_handle_s22),
+      .links_op_s22(order_links_op_s22)
+  );
+
+  // FREE SLOTS AND LIVE COUNT
+  wptr_order_free u_free (
+      .clk(clk),
+      .rst_n(rst_n),
+      .pop_s22(new_commit_s22),
+      .push_s22(end_commit_s22),
+      .push_slot_s22(track_s22.slot),
+      .push_generation_s22(track_s22.forward.generation),
+      .head_valid(free_head_valid),
+      .head_slot(free_head_slot),
+      .head_generation(free_head_generation),
+      .untouched(free_untouched)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_count_q <= '0;
+    end else if (new_commit_s22 != end_commit_s22) begin
+      live_count_q <= new_commit_s22 ? live_count_q + 1'b1 : live_count_q - 1'b1;
+    end
+  end
+
+  assign order_csr_live_count = live_count_q;
+
+  // TRACK REGISTERS
+  always_comb begin
+    for (int stage = 1; stage < TRACK_LAST; stage++) begin
+      track_next[stage] = stage == 1 ? track_s1 : track_q[stage];
+    end
+    track_next[STAGE_STORE_READ] = track_s4;
+    track_next[STAGE_STORE_DATA] = track_e;
+    track_next[STAGE_E] = track_s7;
+    track_next[STAGE_YOUNG_PICK] = track_s18;
+    track_next[STAGE_OP] = track_s19;
+    track_next[STAGE_D1] = track_d1;
+    track_next[STAGE_D] = track_s21;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int stage = 2; stage <= TRACK_LAST; stage++) begin
+        track_q[stage] <= '0;
+      end
+    end else begin
+      for (int stage = 2; stage <= TRACK_LAST; stage++) begin
+        track_q[stage] <= track_next[stage-1];
+      end
+    end
+  end
+
+  // YOUNG-ORDER WINDOW
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int stage = 2; stage <= YOUNG_LAST; stage++) begin
+        young_q[stage] <= '0;
+      end
+    end else begin
+      young_q[2].new_order <= track_s1.kind == CLASS_NEW;
+      young_q[2].session <= track_s1.session;
+      young_q[2].client_order_id <= track_s1.client_order_id;
+      young_q[2].account <= track_s1.account;
+      young_q[2].instrument <= track_s1.instrument;
+      young_q[2].side <= track_s1.side;
+      young_q[2].venue <= track_s1.venue;
+      young_q[2].price <= track_s1.price;
+      young_q[2].quantity <= track_s1.quantity;
+      young_q[2].group <= '0;
+      young_q[2].firm <= '0;
+      young_q[2].m9 <= '0;
+      for (int stage = 3; stage <= YOUNG_LAST; stage++) begin
+        young_q[stage] <= young_q[stage-1];
+      end
+      young_q[STAGE_E+1].group <= track_s7.group;
+      young_q[STAGE_E+1].firm <= track_s7.firm;
+      young_q[STAGE_E+1].m9 <= track_s7.m9;
+    end
+  end
+
+  // REPORT EFFECTS AND DECIDED EFFECTS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int stage = FORWARD_FIRST; stage <= FORWARD_LAST; stage++) begin
+        forward_q[stage] <= '0;
+      end
+      for (int stage = HISTORY_FIRST; stage <= HISTORY_LAST; stage++) begin
+        history_q[stage] <= '0;
+      end
+    end else begin
+      forward_q[FORWARD_FIRST] <= track_e.forward;
+      forward_q[FORWARD_FIRST].valid <= track_e.valid && track_e.forward.valid;
+      for (int stage = FORWARD_FIRST + 1; stage <= FORWARD_LAST; stage++) begin
+        forward_q[stage] <= forward_q[stage-1];
+      end
+      history_q[HISTORY_FIRST] <= history_s22;
+      for (int stage = HISTORY_FIRST + 1; stage <= HISTORY_LAST; stage++) begin
+        history_q[stage] <= history_q[stage-1];
+      end
+    end
+  end
+
+endmodule

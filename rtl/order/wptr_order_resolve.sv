@@ -1,0 +1,236 @@
+// Stage E: order state with reports ahead applied, report validation and the order view.
+module wptr_order_resolve
+  import wptr_pkg::*;
+  import wptr_order_pkg::*;
+(
+    input  order_track_t    track_s6,
+    input  order_creation_t creation_s6,
+    input  order_state_t    state_s6,
+    input  order_forward_t  forward    [              FORWARD_FIRST:FORWARD_LAST],
+    input  order_young_t    young      [FORWARD_FIRST:FORWARD_FIRST+YOUNG_SPAN-1],
+    input  order_history_t  history    [              HISTORY_FIRST:HISTORY_LAST],
+    input  live_count_t     untouched,
+    output order_track_t    track_e
+);
+
+  // Distances from a transaction at E to the entries it checks. An order
+  // created 16 cycles ahead is not yet below the untouched mark or in the
+  // storage read, so it is already seen as free.
+  localparam int unsigned YOUNG_SLOT_LAST = STAGE_STORE_DATA + REPORT_MIN_AGE - 1;
+  localparam int unsigned YOUNG_FLAG_FIRST = STAGE_STORE_DATA + STORE_SEEN;
+
+  // STATE AS OF THIS TRANSACTION
+  order_forward_t current;
+  logic clear_cancel;
+  logic clear_replace;
+  logic touched;
+  logic live;
+  logic cancel_pending;
+  logic replace_pending;
+  logic young_slot;
+  logic young_cancel;
+  logic young_replace;
+
+  always_comb begin
+    current.valid = 1'b1;
+    current.slot = track_s6.slot;
+    current.live = state_s6.live;
+    current.generation = state_s6.generation;
+    current.price = state_s6.price;
+    current.total = state_s6.total;
+    current.filled = state_s6.filled;
+    current.clear_cancel = 1'b0;
+    current.clear_replace = 1'b0;
+    clear_cancel = 1'b0;
+    clear_replace = 1'b0;
+
+    // Oldest first, so the youngest report ahead wins
+    for (int stage = FORWARD_LAST; stage >= FORWARD_FIRST; stage--) begin
+      if (forward[stage].valid && forward[stage].slot == track_s6.slot) begin
+        current = forward[stage];
+        clear_cancel = clear_cancel || forward[stage].clear_cancel;
+        clear_replace = clear_replace || forward[stage].clear_replace;
+      end
+    end
+
+    touched = {1'b0, track_s6.slot} < untouched;
+    live = touched && current.live;
+    cancel_pending = state_s6.cancel_pending && !clear_cancel;
+    replace_pending = state_s6.replace_pending && !clear_replace;
+
+    young_slot = 1'b0;
+    young_cancel = 1'b0;
+    young_replace = 1'b0;
+    for (int stage = HISTORY_FIRST; stage <= YOUNG_SLOT_LAST; stage++) begin
+      if (history[stage].slot == track_s6.slot) begin
+        young_slot = young_slot || history[stage].created;
+        if (stage >= YOUNG_FLAG_FIRST) begin
+          young_cancel  = young_cancel || history[stage].set_cancel;
+          young_replace = young_replace || history[stage].set_replace;
+        end
+      end
+    end
+  end
+
+  // YOUNG BASE CANDIDATE
+  // The youngest window match with the same header, else the youngest match.
+  logic young_any;
+  // verilator lint_off UNUSEDSIGNAL
+  order_young_t young_pick;
+  // verilator lint_on UNUSEDSIGNAL
+
+  always_comb begin
+    young_any  = |track_s6.young_match;
+    young_pick = '0;
+    for (int distance = YOUNG_SPAN; distance >= 1; distance--) begin
+      if (track_s6.young_match[distance]) begin
+        young_pick = young[STAGE_STORE_DATA+distance];
+      end
+    end
+    for (int distance = YOUNG_SPAN; distance >= 1; distance--) begin
+      if (track_s6.young_match[distance] && track_s6.young_header[distance]) begin
+        young_pick = young[STAGE_STORE_DATA+distance];
+      end
+    end
+  end
+
+  // REPORT VALIDATION
+  quantity_t remaining;
+  logic handle_base;
+  logic echo_mismatch;
+  logic [7:0] report_outcome;
+  logic report_applied;
+  logic report_ends;
+  logic report_overfill;
+
+  assign remaining = current.total - current.filled;
+  assign handle_base = live && current.generation == track_s6.handle.generation && !young_slot;
+  assign echo_mismatch = track_s6.account != creation_s6.account
+      || track_s6.instrument != creation_s6.instrument
+      || track_s6.report_venue != creation_s6.venue;
+
+  always_comb begin
+    report_applied  = 1'b0;
+    report_overfill = 1'b0;
+    if (track_s6.malformed) begin
+      report_outcome = 8'(REASON_MALFORMED);
+    end else if (track_s6.handle.epoch != track_s6.epoch) begin
+      report_outcome = 8'(OUTCOME_EPOCH_MISMATCH);
+    end else if (!handle_base) begin
+      report_outcome = 8'(OUTCOME_STALE_HANDLE);
+    end else if (echo_mismatch) begin
+      report_outcome = 8'(OUTCOME_ECHO_MISMATCH);
+    end else if ((track_s6.report.replace_ack || track_s6.report.replace_reject)
+                 && !(replace_pending && !young_replace)) begin
+      report_outcome = 8'(OUTCOME_UNEXPECTED);
+    end else if (track_s6.report.cancel_reject && !(cancel_pending && !young_cancel)) begin
+      report_outcome = 8'(OUTCOME_UNEXPECTED);
+    end else begin
+      report_applied  = 1'b1;
+      report_overfill = track_s6.report.fill && track_s6.quantity > remaining;
+      report_outcome  = report_overfill ? 8'(OUTCOME_OVERFILL) : 8'(REASON_NONE);
+    end
+
+    report_ends = report_applied && (track_s6.report.fill && track_s6.quantity >= remaining
+        || track_s6.report.replace_ack && state_s6.pending_total <= current.filled
+        || track_s6.report.canceled || track_s6.report.rejected);
+  end
+
+  // Effect forwarded to younger transactions
+  order_forward_t report_effect;
+
+  always_comb begin
+    logic switch_price;
+    switch_price = track_s6.report.replace_ack && !report_ends;
+    report_effect = current;
+    report_effect.valid = track_s6.kind == CLASS_REPORT && report_applied
+        && !track_s6.report.new_ack;
+    report_effect.live = !report_ends;
+    report_effect.generation = report_ends ? current.generation + 1'b1 : current.generation;
+    report_effect.price = switch_price ? state_s6.pending_price : current.price;
+    report_effect.total = switch_price ? state_s6.pending_total : current.total;
+    report_effect.filled = track_s6.report.fill ? current.filled + track_s6.quantity :
+        current.filled;
+    report_effect.clear_cancel = report_ends || track_s6.report.cancel_reject;
+    report_effect.clear_replace = report_ends || track_s6.report.replace_ack
+        || track_s6.report.replace_reject;
+  end
+
+  // VIEW
+  logic lookup;
+  logic index_base;
+  logic base_from_handle;
+
+  assign lookup = track_s6.kind == CLASS_NEW || track_s6.kind == CLASS_CANCEL
+      || track_s6.kind == CLASS_REPLACE;
+  assign index_base = lookup && track_s6.index_hit && live
+      && current.generation == track_s6.index_generation;
+  assign base_from_handle = track_s6.kind == CLASS_STEP && handle_base
+      || track_s6.kind == CLASS_REPORT && !track_s6.malformed && handle_base;
+
+  always_comb begin
+    track_e = track_s6;
+    track_e.creation = creation_s6;
+    track_e.state.live = live;
+    track_e.state.generation = current.generation;
+    track_e.state.price = current.price;
+    track_e.state.total = current.total;
+    track_e.state.filled = current.filled;
+    track_e.state.cancel_pending = cancel_pending;
+    track_e.state.replace_pending = replace_pending;
+    track_e.state.pending_price = state_s6.pending_price;
+    track_e.state.pending_total = state_s6.pending_total;
+    track_e.state.extra_notional = state_s6.extra_notional;
+    track_e.base_live = index_base || base_from_handle;
+    track_e.base_mismatch = track_s6.kind == CLASS_STEP ?
+        creation_s6.session != track_s6.session :
+        creation_s6.account != track_s6.account || creation_s6.instrument != track_s6.instrument
+        || creation_s6.side != track_s6.side || creation_s6.venue != track_s6.venue;
+    track_e.report_applied = track_s6.kind == CLASS_REPORT && report_applied;
+    track_e.forward = report_effect;
+
+    track_e.view = '0;
+    if (index_base || base_from_handle) begin
+      track_e.view.base_kind = BASE_INDEX;
+      track_e.view.handle.epoch = creation_s6.epoch;
+      track_e.view.handle.generation = current.generation;
+      track_e.view.handle.slot = track_s6.slot;
+      track_e.view.session = creation_s6.session;
+      track_e.view.side = creation_s6.side;
+      track_e.view.venue = creation_s6.venue;
+      track_e.view.instrument = creation_s6.instrument;
+      track_e.view.account = creation_s6.account;
+      track_e.view.group = creation_s6.group;
+      track_e.view.firm = creation_s6.firm;
+      track_e.view.m9 = creation_s6.m9;
+      track_e.view.client_order_id = creation_s6.client_order_id;
+      track_e.view.price = current.price;
+      track_e.view.total = current.total;
+      track_e.view.filled = current.filled;
+      if (replace_pending) begin
+        track_e.view.pending_price = state_s6.pending_price;
+        track_e.view.pending_total = state_s6.pending_total;
+      end
+    end else if (lookup && young_any) begin
+      track_e.view.base_kind = BASE_YOUNG;
+      track_e.view.session = young_pick.session;
+      track_e.view.side = young_pick.side;
+      track_e.view.venue = young_pick.venue;
+      track_e.view.instrument = young_pick.instrument;
+      track_e.view.account = young_pick.account;
+      track_e.view.group = young_pick.group;
+      track_e.view.firm = young_pick.firm;
+      track_e.view.m9 = young_pick.m9;
+      track_e.view.client_order_id = young_pick.client_order_id;
+      track_e.view.price = young_pick.price;
+      track_e.view.total = young_pick.quantity;
+    end
+
+    if (track_s6.kind == CLASS_REPORT) begin
+      track_e.view.report_outcome = report_outcome;
+      track_e.view.report_ends = report_ends;
+      track_e.view.report_overfill = report_overfill;
+    end
+  end
+
+endmodule
