@@ -52,19 +52,32 @@ LINT_TOPS ?= $(PRIMITIVE_TOPS) $(UNIT_TOPS)
 ELAB_TOPS ?= $(LINT_TOPS)
 
 # TESTS
-TEST_DIRS := $(patsubst %/sim.f,%,$(wildcard dv/unit/*/sim.f dv/top/*/sim.f))
-TEST_NAMES := $(notdir $(TEST_DIRS))
+# Unit tests: every dv/unit/<name>/sim.f is one test with its own build.
+# Top-level tests share one build of dv/top/sim.f, and each line of
+# dv/top/tests names a test and its seeds; the test runs as top_<name>.
+UNIT_DIRS := $(patsubst %/sim.f,%,$(wildcard dv/unit/*/sim.f))
+UNIT_NAMES := $(notdir $(UNIT_DIRS))
+TOP_TEST_LIST := dv/top/tests
+TOP_NAMES := $(shell awk '!/^\#/ && NF {print "top_" $$1}' $(TOP_TEST_LIST) 2>/dev/null)
+TEST_NAMES := $(UNIT_NAMES) $(TOP_NAMES)
 TESTS ?= $(TEST_NAMES)
 
 ifneq ($(words $(TEST_NAMES)),$(words $(sort $(TEST_NAMES))))
-  $(error test names must be unique across dv/unit and dv/top: $(TEST_NAMES))
+  $(error test names must be unique: $(TEST_NAMES))
 endif
 ifneq ($(filter-out $(TEST_NAMES),$(TESTS)),)
   $(error unknown test(s): $(filter-out $(TEST_NAMES),$(TESTS)))
 endif
 
-test_dir = $(filter %/$(1),$(TEST_DIRS))
-test_seeds = $(or $(SEEDS),$(shell grep -Eo '^[[:space:]]*[0-9]+' $(call test_dir,$(1))/seeds 2>/dev/null),$(DEFAULT_SEEDS))
+is_top = $(filter $(1),$(TOP_NAMES))
+test_dir = $(if $(call is_top,$(1)),dv/top,dv/unit/$(1))
+build_name = $(if $(call is_top,$(1)),top,$(1))
+build_source = $(if $(filter top,$(1)),dv/top,dv/unit/$(1))
+top_seeds = $(shell awk '$$1 == "$(patsubst top_%,%,$(1))" {$$1 = ""; print}' $(TOP_TEST_LIST))
+unit_seeds = $(shell grep -Eo '^[[:space:]]*[0-9]+' dv/unit/$(1)/seeds 2>/dev/null)
+listed_seeds = $(strip $(if $(call is_top,$(1)),$(call top_seeds,$(1)),$(call unit_seeds,$(1))))
+test_seeds = $(or $(SEEDS),$(call listed_seeds,$(1)),$(DEFAULT_SEEDS))
+BUILD_NAMES := $(sort $(foreach name,$(TESTS),$(call build_name,$(name))))
 
 # Any change under rtl or the shared testbench code rebuilds every test.
 SHARED_SOURCES := $(shell find rtl dv/model dv/common -type f 2>/dev/null)
@@ -87,11 +100,13 @@ $(BUILD)/test/$(1)/build.status: $(wildcard $(2)/*) $(SHARED_SOURCES)
 endef
 
 define test_run_rule
-$(BUILD)/test/$(1)/seed_$(3).result: $(BUILD)/test/$(1)/build.status FORCE
-	@scripts/run_test $(1) $(3) $(2) $(BUILD)/test/$(1) $(TEST_TIMEOUT)
+$(BUILD)/test/$(1)/seed_$(3).result: $(BUILD)/test/$(call build_name,$(1))/build.status FORCE
+	@mkdir -p $(BUILD)/test/$(1)
+	@scripts/run_test $(1) $(3) $(2) $(BUILD)/test/$(call build_name,$(1)) $(BUILD)/test/$(1) \
+	  $(TEST_TIMEOUT) $(if $(call is_top,$(1)),+test=$(patsubst top_%,%,$(1)))
 endef
 
-$(foreach name,$(TESTS),$(eval $(call test_build_rule,$(name),$(call test_dir,$(name)))))
+$(foreach name,$(BUILD_NAMES),$(eval $(call test_build_rule,$(name),$(call build_source,$(name)))))
 $(foreach name,$(TESTS),$(foreach seed,$(call test_seeds,$(name)), \
   $(eval $(call test_run_rule,$(name),$(call test_dir,$(name)),$(seed)))))
 
@@ -109,6 +124,7 @@ ci:
 	$(MAKE) --no-print-directory lint || status=1; \
 	$(MAKE) --no-print-directory test || status=1; \
 	$(MAKE) --no-print-directory elab || status=1; \
+	$(MAKE) --no-print-directory mutants || status=1; \
 	exit $$status
 
 test: $(TEST_RESULTS)
@@ -132,8 +148,13 @@ elab:
 	if [[ $$status -ne 0 ]]; then echo "elab failed"; fi; \
 	exit $$status
 
+# Each drawn row is applied to a copy of the tree and run against its test.
+MUTANT_JOBS ?= 4
+mutants:
+	@MUTANT_JOBS=$(MUTANT_JOBS) VERILATOR_JOBS=$(VERILATOR_JOBS) $(PYTHON) scripts/mutants.py run
+
 clean:
-	rm -rf $(BUILD)/test $(BUILD)/elab
+	rm -rf $(BUILD)/test $(BUILD)/elab $(BUILD)/mutants
 
 FORCE:
 

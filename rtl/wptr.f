@@ -43,8 +43,26 @@ rtl/csr/wptr_csr_pkg.sv
 rtl/csr/wptr_csr_query.sv
 rtl/csr/wptr_csr.sv
 rtl/order/wptr_order_links_pkg.sv
+rtl/order/wptr_order_pkg.sv
+rtl/order/wptr_order_index.sv
+rtl/order/wptr_order_free.sv
 rtl/order/wptr_order_links.sv
+rtl/order/wptr_order_resolve.sv
+rtl/order/wptr_order_decide.sv
+rtl/order/wptr_order_commit.sv
+rtl/order/wptr_order.sv
+rtl/position/wptr_position_pkg.sv
+rtl/position/wptr_position_delay.sv
+rtl/position/wptr_position_scale.sv
+rtl/position/wptr_position_store.sv
+rtl/position/wptr_position_lookup.sv
+rtl/position/wptr_position_merge.sv
+rtl/position/wptr_position_headroom.sv
+rtl/position/wptr_position_vote.sv
+rtl/position/wptr_position_update.sv
+rtl/position/wptr_position.sv
 rtl/rate/wptr_rate_pkg.sv
 rtl/rate/wptr_rate_prepare.sv
 rtl/rate/wptr_rate_bucket.sv
 rtl/rate/wptr_rate.sv
+rtl/top/wptr_top.sv

@@ -1,0 +1,3 @@
++define+WPTR_SIM_FLAT_RAM
+-f rtl/top/top_sim.f
+-f dv/top/tb.f
