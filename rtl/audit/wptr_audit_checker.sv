@@ -33,11 +33,31 @@ module wptr_audit_checker
     input logic                            m_axi_audit_wvalid,
     input logic                            m_axi_audit_wready,
     input logic                            m_axi_audit_bvalid,
-    input logic                            m_axi_audit_bready
+    input logic                            m_axi_audit_bready,
+    input logic     [                31:0] audit_csr_producer
 );
 
   localparam logic [63:0] STROBE_EVEN = {32'h0, 32'hFFFF_FFFF};
   localparam logic [63:0] STROBE_ODD = {32'hFFFF_FFFF, 32'h0};
+  localparam int unsigned BURST_RECORDS = 32;
+  localparam int unsigned BURSTS_OUTSTANDING = 16;
+  localparam int unsigned WRITER_HELD_RECORDS = 5;  // held lower half and two W beats
+
+  // HANDSHAKE SIGNALS
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {m_axi_audit_awvalid, m_axi_audit_wvalid, m_axi_audit_bready}
+  ))
+  else $error("audit master valid or ready unknown");
+
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_audit_awvalid |-> !$isunknown(
+      {m_axi_audit_awaddr, m_axi_audit_awlen}
+  ))
+  else $error("AW payload unknown");
+
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_audit_wvalid |-> !$isunknown(
+      {m_axi_audit_wstrb, m_axi_audit_wlast}
+  ))
+  else $error("W strobe or last unknown");
 
   // ADDRESS CHANNEL
   logic [84:0] address_payload;
@@ -108,6 +128,26 @@ module wptr_audit_checker
       m_axi_audit_wstrb == STROBE_ODD || m_axi_audit_wstrb == '1)
   else $error("WSTRB %h covers part of a record", m_axi_audit_wstrb);
 
+  // A burst can start in the upper half and end in the lower half, and
+  // every other beat carries both records.
+  logic w_first_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      w_first_q <= 1'b1;
+    end else if (m_axi_audit_wvalid && m_axi_audit_wready) begin
+      w_first_q <= m_axi_audit_wlast;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_audit_wvalid && m_axi_audit_wstrb == STROBE_ODD |-> w_first_q)
+  else $error("upper half alone after the first beat of a burst");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_audit_wvalid && m_axi_audit_wstrb == STROBE_EVEN |-> m_axi_audit_wlast)
+  else $error("lower half alone before the last beat of a burst");
+
   assert property (@(posedge clk) disable iff (!rst_n)
       init_active |-> !m_axi_audit_awvalid && !m_axi_audit_wvalid && !m_axi_audit_bready)
   else $error("audit master active during the init sweep");
@@ -153,6 +193,38 @@ module wptr_audit_checker
       end
     end
   end
+
+  // RECORD COUNTS
+  // Records are written after they are buffered and acknowledged after they
+  // are written, so both differences stay small and never wrap.
+  logic [31:0] records_pushed_q;
+  logic [31:0] records_written_q;
+  logic [31:0] records_unwritten;
+  logic [31:0] records_unacknowledged;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      records_pushed_q  <= '0;
+      records_written_q <= '0;
+    end else begin
+      records_pushed_q <= records_pushed_q + 32'(record_taken_s22);
+      if (m_axi_audit_wvalid && m_axi_audit_wready) begin
+        records_written_q <= records_written_q + 32'(m_axi_audit_wstrb[0]) +
+            32'(m_axi_audit_wstrb[32]);
+      end
+    end
+  end
+
+  assign records_unwritten = records_pushed_q - records_written_q;
+  assign records_unacknowledged = records_written_q - audit_csr_producer;
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      records_unwritten <= AUDIT_BUFFER_RECORDS + WRITER_HELD_RECORDS)
+  else $error("%0d records written after %0d buffered", records_written_q, records_pushed_q);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      records_unacknowledged <= BURSTS_OUTSTANDING * BURST_RECORDS)
+  else $error("producer %0d with %0d records written", audit_csr_producer, records_written_q);
 
   // BUFFER
   assert property (@(posedge clk) disable iff (!rst_n) record_taken_s22 |-> buffer_push_ready)
@@ -254,5 +326,6 @@ bind wptr_audit wptr_audit_checker #(
     .m_axi_audit_wvalid(m_axi_audit_wvalid),
     .m_axi_audit_wready(m_axi_audit_wready),
     .m_axi_audit_bvalid(m_axi_audit_bvalid),
-    .m_axi_audit_bready(m_axi_audit_bready)
+    .m_axi_audit_bready(m_axi_audit_bready),
+    .audit_csr_producer(audit_csr_producer)
 );

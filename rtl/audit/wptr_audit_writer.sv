@@ -54,6 +54,8 @@ module wptr_audit_writer
   localparam int unsigned HALF_W = AUDIT_RECORD_W;
   localparam int unsigned BEAT_W_AXI = 2 * HALF_W;
   localparam int unsigned TRACK_COUNT_W = $clog2(BURSTS_OUTSTANDING + 1);
+  localparam int unsigned PAIR_WAIT_CYCLES = 4;
+  localparam int unsigned PAIR_WAIT_W = $clog2(PAIR_WAIT_CYCLES + 1);
 
   localparam logic [2:0] AWSIZE_64_BYTES = 3'd6;
   localparam logic [1:0] AWBURST_INCR = 2'b01;
@@ -94,12 +96,34 @@ module wptr_audit_writer
 
   assign record_sent = buffer_pop;
 
+  // PAIR WAIT
+  // Cycles since the newest record arrived, which is always the last one
+  // not yet planned
+  logic [PAIR_WAIT_W-1:0] quiet_cycles_q;
+  logic pair_wait_over;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      quiet_cycles_q <= '0;
+    end else if (push_valid && push_ready) begin
+      quiet_cycles_q <= '0;
+    end else if (!pair_wait_over) begin
+      quiet_cycles_q <= quiet_cycles_q + 1'b1;
+    end
+  end
+
+  assign pair_wait_over = quiet_cycles_q == PAIR_WAIT_W'(PAIR_WAIT_CYCLES);
+
   // BURST PLAN
   // A burst takes the buffered records that are not yet planned, up to 16
   // beats and never past a 4 KiB page. The ring is page aligned and at least
   // one page long, so the page end also covers the ring end. The next burst
   // is planned when the current one pops its last record, so records pile
-  // up while the W channel is held and later bursts carry two per beat.
+  // up while the W channel is held and later bursts grow.
+  // A burst that would end on an even record alone leaves that record for
+  // the next burst until its partner has had PAIR_WAIT_CYCLES to arrive.
+  // Only the newest record can end a burst alone, because the 16-beat and
+  // page limits always end on an odd index.
   logic [BUFFER_COUNT_W-1:0] available_q;
   logic [RING_COUNT_W-1:0] plan_index_q;
   logic [BURST_RECORDS_W-1:0] burst_left_q;
@@ -108,6 +132,8 @@ module wptr_audit_writer
   logic [SPAN_W-1:0] page_beats_left;
   logic [SPAN_W-1:0] burst_beats_limit;
   logic [BURST_RECORDS_W-1:0] burst_records_limit;
+  logic [BURST_RECORDS_W-1:0] records_ready;
+  logic last_alone;
   logic [BURST_RECORDS_W-1:0] burst_records;
   logic [BURST_RECORDS_W-1:0] burst_beats;
   logic [RING_COUNT_W-2:0] ring_beat_offset;
@@ -121,12 +147,14 @@ module wptr_audit_writer
   assign burst_beats_limit = page_beats_left < SPAN_W'(BURST_BEATS) ? page_beats_left :
       SPAN_W'(BURST_BEATS);
   assign burst_records_limit = BURST_RECORDS_W'((burst_beats_limit << 1) - SPAN_W'(start_odd));
-  assign burst_records = available_q < BUFFER_COUNT_W'(burst_records_limit) ?
+  assign records_ready = available_q < BUFFER_COUNT_W'(burst_records_limit) ?
       BURST_RECORDS_W'(available_q) : burst_records_limit;
+  assign last_alone = records_ready != '0 && start_odd != records_ready[0];
+  assign burst_records = records_ready - BURST_RECORDS_W'(last_alone && !pair_wait_over);
   assign burst_beats = (burst_records + BURST_RECORDS_W'(start_odd) + 1'b1) >> 1;
   assign ring_beat_offset = plan_index_q[RING_COUNT_W-1:1] & ring_mask[RING_COUNT_W-1:1];
 
-  assign plan = available_q != '0 && !init_active && aw_in_ready && track_in_ready &&
+  assign plan = burst_records != '0 && !init_active && aw_in_ready && track_in_ready &&
       (burst_left_q == '0 || (burst_left_q == BURST_RECORDS_W'(1) && buffer_pop));
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -142,22 +142,42 @@ module wptr_sequencer
   end
 
   // HASHES
-  logic [INDEX_KEY_BYTES*8-1:0] index_key;
+  // The index key is hashed straight from the record for a strategy port and
+  // from the header session otherwise, and the source picks a result. This
+  // keeps the decode mux out of the XOR trees. A report hashes the zero key.
+  logic [INDEX_KEY_BYTES*8-1:0] strategy_index_key;
+  logic [INDEX_KEY_BYTES*8-1:0] step_index_key;
   logic [POSITION_KEY_BYTES*8-1:0] position_key;
+  logic [31:0] strategy_index_hash;
+  logic [31:0] step_index_hash;
   // verilator lint_off UNUSEDSIGNAL
   logic [31:0] index_hash;
   logic [31:0] position_hash;
   // verilator lint_on UNUSEDSIGNAL
 
-  assign index_key = {txn.client_order_id, 8'(txn.session)};
+  assign strategy_index_key = {
+    strategy_record.client_order_id, 8'(session_t'(arbiter_sequencer_source_s0))
+  };
+  assign step_index_key = {
+    CLIENT_ID_W'(0), 8'(from_report ? session_t'(0) : report_record.header.session)
+  };
   assign position_key = {txn.instrument, 16'(txn.account)};
 
   wptr_hash_crc32c #(
       .KEY_BYTES(INDEX_KEY_BYTES)
-  ) u_index_hash (
-      .key(index_key),
-      .crc(index_hash)
+  ) u_strategy_index_hash (
+      .key(strategy_index_key),
+      .crc(strategy_index_hash)
   );
+
+  wptr_hash_crc32c #(
+      .KEY_BYTES(INDEX_KEY_BYTES)
+  ) u_step_index_hash (
+      .key(step_index_key),
+      .crc(step_index_hash)
+  );
+
+  assign index_hash = from_strategy ? strategy_index_hash : step_index_hash;
 
   wptr_hash_crc32c #(
       .KEY_BYTES(POSITION_KEY_BYTES)

@@ -8,6 +8,13 @@ module wptr_audit_tb;
   localparam int RECORD_BYTES = 32;
   localparam int PAGE_BYTES = 4096;
   localparam int NEVER = -1000;
+  localparam int BURSTS_OUTSTANDING = 16;
+
+  // A record at an even index waits this long for the next one to share its
+  // beat. Alone, it reaches W within three more cycles (buffer, plan and the
+  // W register) when the writer is idle at its arrival.
+  localparam int PAIR_WAIT_CYCLES = 4;
+  localparam int LONE_WRITE_CYCLES = PAIR_WAIT_CYCLES + 3;
 
   typedef struct {
     int cycles;
@@ -23,6 +30,8 @@ module wptr_audit_tb;
     int error_percent;
     bit w_waits_for_aw;
     int reset_at;         // cycle of the phase to reset in, or -1
+    int gap_percent;      // chance per cycle that traffic pauses
+    int gap_max;          // longest pause in cycles
   } profile_t;
 
   typedef struct {
@@ -44,6 +53,7 @@ module wptr_audit_tb;
 
   typedef struct {
     int           index;
+    int           push_cycle;  // stage 22
     logic [255:0] record;
   } ring_write_t;
 
@@ -175,6 +185,19 @@ module wptr_audit_tb;
   bit error_last_cycle;
   int outstanding_aw;
 
+  // Record timing, by ring index since reset
+  int push_cycle_of[int];
+  bit idle_at_push[int];
+  int present_cycle_of[int];
+  int next_push_index;
+  int next_present_index;
+  int records_accepted;
+  bit w_held;
+  int gap_left;
+  int burst_first_halves;
+  bit burst_has_pair;
+  int beats_accepted;
+
   // COVERAGE
   int cover_drop;
   int cover_low_water_equal;
@@ -189,6 +212,11 @@ module wptr_audit_tb;
   int cover_error;
   int cover_w_before_aw;
   int cover_reset_outstanding;
+  int cover_pair;
+  int cover_pair_at_wait;
+  int cover_lone_after_wait;
+  int cover_lone_bound;
+  int cover_lone_to_pairs;
   int records_written;
   int stall_cycles;
   int offered_cycles;
@@ -243,8 +271,10 @@ module wptr_audit_tb;
         if (consumer_write_cycle == cycle - 2 && dropped_at[(cycle-1)%HISTORY]) begin
           cover_consumer_edge++;
         end
-        w.index  = int'(model_claimed);
+        w.index = int'(model_claimed);
+        w.push_cycle = cycle + int'(STAGE_F1);
         w.record = audit_record(d);
+        push_cycle_of[w.index] = w.push_cycle;
         ring_writes.push_back(w);
         model_claimed++;
         if (free - 1 < ring_low_water) latch = 1'b1;
@@ -319,7 +349,13 @@ module wptr_audit_tb;
       if (credits > BUFFER_RECORDS) $fatal(1, "cycle %0d: %0d audit credits", cycle, credits);
     end
 
-    offer = generate_traffic && chance(profile.load);
+    if (gap_left != 0) begin
+      gap_left--;
+      offer = 1'b0;
+    end else begin
+      if (chance(profile.gap_percent)) gap_left = $urandom_range(profile.gap_max, 1);
+      offer = generate_traffic && chance(profile.load);
+    end
     if (offer) offered_cycles++;
     if (offer && credits == 0) begin
       stall_cycles++;
@@ -387,6 +423,19 @@ module wptr_audit_tb;
     end
     if (burst_beat == 0 && beat.strobe == 64'hFFFF_FFFF_0000_0000) cover_start_odd++;
     if (beat.last && beat.strobe == 64'h0000_0000_FFFF_FFFF) cover_end_half++;
+    if (burst_beat == 0) begin
+      burst_first_halves = beat.strobe == '1 ? 2 : 1;
+      burst_has_pair = 1'b0;
+    end
+    if (beat.strobe == '1) begin
+      cover_pair++;
+      if (burst_beat != 0) burst_has_pair = 1'b1;
+      if (ring_writes.size() > 1) note_pair(ring_writes[0], ring_writes[1]);
+    end
+    if (beat.last && burst_first_halves == 1 && burst_has_pair) cover_lone_to_pairs++;
+    if (beat.strobe == 64'h0000_0000_FFFF_FFFF && ring_writes.size() != 0) begin
+      check_lone(ring_writes[0]);
+    end
     for (int half = 0; half < 2; half++) begin
       half_valid = beat.strobe[32*half];
       if (!half_valid) continue;
@@ -404,6 +453,37 @@ module wptr_audit_tb;
       burst_records++;
       records_written++;
     end
+  endtask
+
+  // An even record written alone: its partner must have come too late, and
+  // an idle writer must have shown the record on W within the bound.
+  task automatic check_lone(ring_write_t w);
+    int partner_delay;
+    if (w.index % 2 != 0)
+      $fatal(1, "cycle %0d: record %0d alone in the lower half", cycle, w.index);
+    if (ring_writes.size() > 1) begin
+      partner_delay = ring_writes[1].push_cycle - w.push_cycle;
+      if (partner_delay <= PAIR_WAIT_CYCLES) begin
+        $fatal(1, "cycle %0d: record %0d written alone, record %0d came %0d cycles later", cycle,
+               w.index, ring_writes[1].index, partner_delay);
+      end
+      if (partner_delay == PAIR_WAIT_CYCLES + 1) cover_lone_after_wait++;
+    end
+    if (!present_cycle_of.exists(w.index)) begin
+      $fatal(1, "cycle %0d: record %0d accepted but never shown on W", cycle, w.index);
+    end
+    if (idle_at_push[w.index]) begin
+      cover_lone_bound++;
+      if (present_cycle_of[w.index] - w.push_cycle > LONE_WRITE_CYCLES) begin
+        $fatal(1, "cycle %0d: lone record %0d arrived in cycle %0d, on W in cycle %0d", cycle,
+               w.index, w.push_cycle, present_cycle_of[w.index]);
+      end
+    end
+  endtask
+
+  // A pair in one beat whose odd record came exactly at the end of the wait
+  task automatic note_pair(ring_write_t even, ring_write_t odd);
+    if (odd.push_cycle - even.push_cycle == PAIR_WAIT_CYCLES) cover_pair_at_wait++;
   endtask
 
   task automatic accept_burst();
@@ -469,7 +549,21 @@ module wptr_audit_tb;
     beat_t beat;
     error_last_cycle = 1'b0;
     if (awvalid && awready) accept_burst();
+
+    // Records in a newly shown beat, in ring order
+    if (wvalid && !w_held) begin
+      for (int half = 0; half < 2; half++) begin
+        if (wstrb[32*half]) begin
+          present_cycle_of[next_present_index] = cycle;
+          next_present_index++;
+        end
+      end
+    end
+    w_held = wvalid && !wready;
+
     if (wvalid && wready) begin
+      records_accepted += int'(wstrb[0]) + int'(wstrb[32]);
+      beats_accepted++;
       if (bursts.size() == 0) cover_w_before_aw++;
       beat.data   = wdata;
       beat.strobe = wstrb;
@@ -477,6 +571,7 @@ module wptr_audit_tb;
       beats.push_back(beat);
     end
     process_beats(profile);
+    note_push();
     if (bvalid && bready) begin
       acked += 32'(responses[0].records);
       if (responses[0].response[1]) begin
@@ -487,6 +582,16 @@ module wptr_audit_tb;
       void'(responses.pop_front());
       response_active = 1'b0;
       outstanding_aw--;
+    end
+  endtask
+
+  // The writer is idle at a record's arrival when every earlier record has
+  // been accepted on W with its address, and a burst can still be tracked.
+  task automatic note_push();
+    if (push_cycle_of.exists(next_push_index) && push_cycle_of[next_push_index] == cycle) begin
+      idle_at_push[next_push_index] = records_accepted == next_push_index && beats.size() == 0 &&
+          !(awvalid && !awready) && outstanding_aw < BURSTS_OUTSTANDING;
+      next_push_index++;
     end
   endtask
 
@@ -526,6 +631,16 @@ module wptr_audit_tb;
     error_seen = 1'b0;
     error_last_cycle = 1'b0;
     outstanding_aw = 0;
+    push_cycle_of.delete();
+    idle_at_push.delete();
+    present_cycle_of.delete();
+    next_push_index = 0;
+    next_present_index = 0;
+    records_accepted = 0;
+    w_held = 1'b0;
+    gap_left = 0;
+    burst_first_halves = 0;
+    burst_has_pair = 1'b0;
   endtask
 
   task automatic idle_inputs();
@@ -641,6 +756,10 @@ module wptr_audit_tb;
     profile_t pages;
     profile_t with_reset;
     profile_t full_rate;
+    profile_t gaps;
+    profile_t slow_gaps;
+    int rate_records;
+    int rate_beats;
     int rate_offered;
     int rate_stalls;
     int targets[$];
@@ -658,7 +777,9 @@ module wptr_audit_tb;
         b_delay_max: 12,
         error_percent: 3,
         w_waits_for_aw: 1'b0,
-        reset_at: -1
+        reset_at: -1,
+        gap_percent: 0,
+        gap_max: 1
     };
     full_ring = '{
         cycles: 10000,
@@ -673,7 +794,9 @@ module wptr_audit_tb;
         b_delay_max: 20,
         error_percent: 2,
         w_waits_for_aw: 1'b1,
-        reset_at: -1
+        reset_at: -1,
+        gap_percent: 0,
+        gap_max: 1
     };
     pages = '{
         cycles: 10000,
@@ -688,13 +811,42 @@ module wptr_audit_tb;
         b_delay_max: 60,
         error_percent: 5,
         w_waits_for_aw: 1'b0,
-        reset_at: -1
+        reset_at: -1,
+        gap_percent: 0,
+        gap_max: 1
     };
     with_reset = pages;
     with_reset.size_log2 = 8;
     with_reset.cycles = 5000;
     with_reset.reset_at = 2500;
     with_reset.w_waits_for_aw = 1'b1;
+    with_reset.gap_percent = 5;
+    with_reset.gap_max = 8;
+    gaps = '{
+        cycles: 12000,
+        load: 85,
+        size_log2: 10,
+        low_water: 8,
+        consume_every: 10,
+        consume_percent: 100,
+        clear_every: 500,
+        aw_ready: 60,
+        w_ready: 70,
+        b_delay_max: 10,
+        error_percent: 2,
+        w_waits_for_aw: 1'b0,
+        reset_at: -1,
+        gap_percent: 12,
+        gap_max: 12
+    };
+    // A held W channel keeps the next plan waiting, so the odd record after a
+    // lone one starts a burst together with the pairs behind it.
+    slow_gaps = gaps;
+    slow_gaps.cycles = 8000;
+    slow_gaps.aw_ready = 40;
+    slow_gaps.w_ready = 35;
+    slow_gaps.gap_percent = 10;
+    slow_gaps.gap_max = 10;
     full_rate = '{
         cycles: 8000,
         load: 100,
@@ -708,7 +860,9 @@ module wptr_audit_tb;
         b_delay_max: 30,
         error_percent: 1,
         w_waits_for_aw: 1'b0,
-        reset_at: -1
+        reset_at: -1,
+        gap_percent: 0,
+        gap_max: 1
     };
 
     cycle = 0;
@@ -721,15 +875,25 @@ module wptr_audit_tb;
     run_phase("full ring", full_ring);
     run_phase("pages", pages);
     run_phase("reset", with_reset);
+    run_phase("gaps", gaps);
+    run_phase("slow gaps", slow_gaps);
     rate_offered = offered_cycles;
     rate_stalls  = stall_cycles;
+    rate_records = records_written;
+    rate_beats   = beats_accepted;
     run_phase("full rate", full_rate);
     rate_offered = offered_cycles - rate_offered;
     rate_stalls  = stall_cycles - rate_stalls;
+    rate_records = records_written - rate_records;
+    rate_beats   = beats_accepted - rate_beats;
 
     $display("full rate: %0d of %0d offered cycles stalled for an audit credit", rate_stalls,
              rate_offered);
     if (rate_stalls * 100 > rate_offered) $fatal(1, "audit writes fall behind at full rate");
+
+    // Back-to-back records pair up, so the ring needs half a beat per record
+    $display("full rate: %0d records in %0d beats", rate_records, rate_beats);
+    if (rate_beats * 100 > rate_records * 51) $fatal(1, "records not packed two to a beat");
 
     $display("coverage: drops %0d, low water equal %0d below %0d, clear edge %0d", cover_drop,
              cover_low_water_equal, cover_low_water_below, cover_clear_edge);
@@ -738,6 +902,10 @@ module wptr_audit_tb;
              cover_page_end, cover_ring_end, cover_full_burst, cover_start_odd, cover_end_half);
     $display("coverage: errors %0d, W before AW %0d, resets with bursts out %0d", cover_error,
              cover_w_before_aw, cover_reset_outstanding);
+    $display("coverage: pairs %0d, pair at the wait %0d, alone after the wait %0d", cover_pair,
+             cover_pair_at_wait, cover_lone_after_wait);
+    $display("coverage: lone records timed %0d, bursts from a lone record to pairs %0d",
+             cover_lone_bound, cover_lone_to_pairs);
     targets = '{
         cover_drop,
         cover_low_water_equal,
@@ -751,7 +919,12 @@ module wptr_audit_tb;
         cover_end_half,
         cover_error,
         cover_w_before_aw,
-        cover_reset_outstanding
+        cover_reset_outstanding,
+        cover_pair,
+        cover_pair_at_wait,
+        cover_lone_after_wait,
+        cover_lone_bound,
+        cover_lone_to_pairs
     };
     foreach (targets[target]) begin
       if (targets[target] == 0) $fatal(1, "coverage target %0d was not reached", target);
