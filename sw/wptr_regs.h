@@ -15,6 +15,7 @@
 #define WPTR_KILL                    0x020u
 #define WPTR_ARB_REPORT_RUN          0x024u
 #define WPTR_LINK_STATUS             0x028u
+#define WPTR_ARB_STEP_RUN            0x02Cu
 #define WPTR_RING_BASE_LO            0x030u
 #define WPTR_RING_BASE_HI            0x034u
 #define WPTR_RING_SIZE_LOG2          0x038u
@@ -44,7 +45,8 @@
 #define WPTR_SESSION_RATE_INTERVAL(p) (0x0C0u + 8u * (p))  /* p = 0..7 */
 #define WPTR_SESSION_RATE_BURST(p)   (0x0C4u + 8u * (p))
 #define WPTR_COUNTER_LO(n)           (0x100u + 8u * (n))
-#define WPTR_COUNTER_HI(n)           (0x104u + 8u * (n))
+#define WPTR_COUNTER_HI(n)           (0x104u + 8u * (n))  /* latched by the low-word read */
+#define WPTR_COUNTER_CLEAR           0x158u
 
 #define WPTR_ID_VALUE                0x57505452u
 
@@ -78,9 +80,11 @@
 #define WPTR_IRQ_AUDIT_ERROR         (1u << 5)
 #define WPTR_IRQ_QUERY_DONE          (1u << 6)
 
-/* MASS_CANCEL */
+/* MASS_CANCEL; every session only together with the account filter */
 #define WPTR_MASS_CANCEL_WORD(session, filter, account) \
   (((uint32_t)(session) & 7u) | ((filter) ? (1u << 8) : 0u) | (((uint32_t)(account) & 0xFFFu) << 16))
+#define WPTR_MASS_CANCEL_ALL_SESSIONS (1u << 9)
+#define WPTR_MASS_CANCEL_STATUS_BUSY (1u << 0)
 
 /* QUERY_KEY and QUERY_STATUS */
 #define WPTR_QUERY_KEY_WORD(account, instrument) \
@@ -100,6 +104,7 @@
 #define WPTR_COUNTER_VENUE_BUSY       8u
 #define WPTR_COUNTER_MASS_CANCEL_STEP 9u
 #define WPTR_COUNTER_CYCLES           10u
+#define WPTR_COUNTER_CLEAR_ALL        0x3FFu  /* one bit per counter 0 to 9 */
 
 /* Bulk-load address map (AXI4 slave, shadow bank) */
 #define WPTR_LOAD_INSTRUMENT(i)      (0x00000000u + 64u * (uint32_t)(i))

@@ -39,6 +39,7 @@ module wptr_bank
     input  logic        [LOAD_ENTRY_W-1:0] instrument_bank_read_data,
     input  logic        [LOAD_ENTRY_W-1:0] account_bank_read_data,
     input  logic                           csr_bank_commit_request,
+    output logic                           bank_csr_commit_ready,
     output logic                           bank_sequencer_commit,
     output logic                           bank_csr_active_bank,
     output logic                           bank_csr_commit_busy
@@ -67,7 +68,8 @@ module wptr_bank
 
   // COMMIT
   // Requests are counted, so one that arrives while another is pending or
-  // draining is taken after it.
+  // draining is taken after it. Ready drops while the count is full, and the
+  // register map refuses the COMMIT write then.
   logic [REQUEST_COUNT_W-1:0] request_count_q;
   logic [DRAIN_W-1:0] drain_count_q;
   logic active_bank_q;
@@ -76,13 +78,15 @@ module wptr_bank
   logic commit_take;
   logic loader_hold;
   logic request_count_full;
+  logic commit_ready;
   logic request_accept;
 
   assign commit_take = ready_enable_q && !init_active && request_count_q != '0 &&
       !write_active && drain_count_q == '0;
   assign loader_hold = commit_take || drain_count_q != '0;
   assign request_count_full = request_count_q == '1;
-  assign request_accept = csr_bank_commit_request && (!request_count_full || commit_take);
+  assign commit_ready = !request_count_full || commit_take;
+  assign request_accept = csr_bank_commit_request && commit_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -105,6 +109,7 @@ module wptr_bank
   assign bank_sequencer_commit = commit_take;
   assign bank_csr_active_bank  = active_bank_q;
   assign bank_csr_commit_busy  = request_count_q != '0 || drain_count_q != '0;
+  assign bank_csr_commit_ready = commit_ready;
 
   // WRITE BURSTS
   // A new burst waits while a commit is requested, so a stream of bursts

@@ -39,6 +39,8 @@ module wptr_bank_checker
     input logic               bank_sequencer_commit,
     input logic               bank_csr_active_bank,
     input logic               bank_csr_commit_busy,
+    input logic               csr_bank_commit_request,
+    input logic               bank_csr_commit_ready,
     input logic               write_active,
     input logic               draining
 );
@@ -204,6 +206,14 @@ module wptr_bank_checker
   else $error("commit taken during a write burst");
 
   assert property (@(posedge clk) disable iff (!rst_n)
+      csr_bank_commit_request |-> bank_csr_commit_ready)
+  else $error("commit requested while the request count is full");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !bank_csr_commit_ready |-> bank_csr_commit_busy)
+  else $error("commit not ready while nothing is pending");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
       bank_sequencer_commit |-> bank_csr_commit_busy)
   else $error("commit taken without commit_busy");
 
@@ -263,6 +273,8 @@ bind wptr_bank wptr_bank_checker u_wptr_bank_checker (
     .bank_sequencer_commit(bank_sequencer_commit),
     .bank_csr_active_bank(bank_csr_active_bank),
     .bank_csr_commit_busy(bank_csr_commit_busy),
+    .csr_bank_commit_request(csr_bank_commit_request),
+    .bank_csr_commit_ready(bank_csr_commit_ready),
     .write_active(write_active),
     .draining(drain_count_q != '0)
 );

@@ -29,7 +29,9 @@ module wptr_csr
     input logic                           init_done,
     input logic                           bank_csr_active_bank,
     input logic                           bank_csr_commit_busy,
+    input logic                           bank_csr_commit_ready,
     input sequence_t                      sequencer_csr_commit_sequence,
+    input cycle_t                         sequencer_csr_cycle_count,
     input logic      [              31:0] audit_csr_producer,
     input logic      [              31:0] audit_csr_dropped,
     input logic                           audit_csr_fail_closed,
@@ -46,6 +48,7 @@ module wptr_csr
     output logic                                                    csr_bank_commit_request,
     output kill_command_t                                           csr_account_kill,
     output logic          [               7:0]                      csr_arbiter_report_run,
+    output logic          [               7:0]                      csr_arbiter_step_run,
     output logic          [              63:0]                      csr_audit_ring_base,
     output logic          [               4:0]                      csr_audit_ring_size_log2,
     output logic          [              31:0]                      csr_audit_ring_low_water,
@@ -55,6 +58,13 @@ module wptr_csr
     output logic          [STRATEGY_PORTS-1:0][RATE_INTERVAL_W-1:0] csr_rate_session_interval,
     output logic          [STRATEGY_PORTS-1:0][   RATE_BURST_W-1:0] csr_rate_session_burst,
     output logic                                                    csr_rate_write,
+
+    // MASS CANCEL
+    output logic                 csr_mass_cancel_request,
+    output mass_cancel_command_t csr_mass_cancel_command,
+    input  logic                 mass_cancel_csr_ready,
+    input  logic                 mass_cancel_csr_busy,
+    input  logic                 mass_cancel_csr_done,
 
     // EXPOSURE QUERY
     output logic            csr_arbiter_query_request,
@@ -68,25 +78,24 @@ module wptr_csr
     output logic irq
 );
 
-  // Mass cancel and the counters are not built, so their addresses answer
-  // SLVERR like any unmapped one.
   function automatic logic mapped(address_t address);
     case (address)
       ADDRESS_ID, ADDRESS_VERSION, ADDRESS_CONTROL, ADDRESS_STATUS, ADDRESS_EPOCH, ADDRESS_COMMIT,
       ADDRESS_COMMIT_SEQ_LO, ADDRESS_COMMIT_SEQ_HI, ADDRESS_KILL, ADDRESS_ARB_REPORT_RUN,
-      ADDRESS_LINK_STATUS, ADDRESS_RING_BASE_LO, ADDRESS_RING_BASE_HI, ADDRESS_RING_SIZE_LOG2,
-      ADDRESS_RING_PRODUCER, ADDRESS_RING_CONSUMER, ADDRESS_RING_LOW_WATER, ADDRESS_RING_DROPPED,
-      ADDRESS_FAIL_CLOSED, ADDRESS_IRQ_STATUS, ADDRESS_IRQ_ENABLE, ADDRESS_QUERY_KEY,
-      ADDRESS_QUERY_START, ADDRESS_QUERY_STATUS:
+      ADDRESS_LINK_STATUS, ADDRESS_ARB_STEP_RUN, ADDRESS_RING_BASE_LO, ADDRESS_RING_BASE_HI,
+      ADDRESS_RING_SIZE_LOG2, ADDRESS_RING_PRODUCER, ADDRESS_RING_CONSUMER,
+      ADDRESS_RING_LOW_WATER, ADDRESS_RING_DROPPED, ADDRESS_FAIL_CLOSED, ADDRESS_IRQ_STATUS,
+      ADDRESS_IRQ_ENABLE, ADDRESS_MASS_CANCEL, ADDRESS_MASS_CANCEL_STATUS, ADDRESS_QUERY_KEY,
+      ADDRESS_QUERY_START, ADDRESS_QUERY_STATUS, ADDRESS_COUNTER_CLEAR:
       return 1'b1;
-      default: return address >= ADDRESS_QUERY_SEQ_LO && address < ADDRESS_SESSION_RATE_END;
+      default: return address >= ADDRESS_QUERY_SEQ_LO && address < ADDRESS_COUNTER_END;
     endcase
   endfunction
 
   // Byte lanes come from the strobes, so the low address bits are not decoded
   // verilator lint_off UNUSEDSIGNAL
   logic [1:0] unused_address_lanes;
-  decided_t decided_s22;  // sequence, source, accept and outcome read
+  decided_t decided_s22;  // sequence, source, type, accept and outcome read
   // verilator lint_on UNUSEDSIGNAL
 
   assign unused_address_lanes = s_axil_awaddr[1:0] ^ s_axil_araddr[1:0];
@@ -101,6 +110,7 @@ module wptr_csr
   address_t write_address;
   logic [31:0] write_mask;
   logic [31:0] write_bits;
+  logic write_refused;
 
   assign write_ready = init_done && !bvalid_q;
   assign s_axil_awready = write_ready && s_axil_wvalid;
@@ -120,7 +130,7 @@ module wptr_csr
       bresp_q  <= RESPONSE_OKAY;
     end else if (write_fire) begin
       bvalid_q <= 1'b1;
-      bresp_q  <= mapped(write_address) ? RESPONSE_OKAY : RESPONSE_SLVERR;
+      bresp_q  <= mapped(write_address) && !write_refused ? RESPONSE_OKAY : RESPONSE_SLVERR;
     end else if (s_axil_bready) begin
       bvalid_q <= 1'b0;
     end
@@ -133,6 +143,7 @@ module wptr_csr
   logic write_control;
   logic write_epoch;
   logic write_report_run;
+  logic write_step_run;
   logic write_ring_base_lo;
   logic write_ring_base_hi;
   logic write_ring_size;
@@ -147,6 +158,7 @@ module wptr_csr
   assign write_control = write_fire && write_address == ADDRESS_CONTROL;
   assign write_epoch = write_fire && write_address == ADDRESS_EPOCH;
   assign write_report_run = write_fire && write_address == ADDRESS_ARB_REPORT_RUN;
+  assign write_step_run = write_fire && write_address == ADDRESS_ARB_STEP_RUN;
   assign write_ring_base_lo = write_fire && write_address == ADDRESS_RING_BASE_LO;
   assign write_ring_base_hi = write_fire && write_address == ADDRESS_RING_BASE_HI;
   assign write_ring_size = write_fire && write_address == ADDRESS_RING_SIZE_LOG2;
@@ -164,6 +176,7 @@ module wptr_csr
   epoch_t epoch_q;
   epoch_t epoch_next;
   logic [7:0] report_run_q;
+  logic [7:0] step_run_q;
   logic [63:RING_BASE_LOW_W] ring_base_q;
   logic [4:0] ring_size_log2_q;
   logic [31:0] consumer_q;
@@ -181,6 +194,7 @@ module wptr_csr
       gate_open_q <= 1'b0;
       epoch_q <= '0;
       report_run_q <= REPORT_RUN_RESET;
+      step_run_q <= STEP_RUN_RESET;
       ring_base_q <= '0;
       ring_size_log2_q <= RING_SIZE_LOG2_RESET;
       consumer_q <= '0;
@@ -197,6 +211,9 @@ module wptr_csr
       end
       if (write_report_run && s_axil_wstrb[0]) begin
         report_run_q <= s_axil_wdata[7:0];
+      end
+      if (write_step_run && s_axil_wstrb[0]) begin
+        step_run_q <= s_axil_wdata[7:0];
       end
       if (write_ring_base_lo) begin
         ring_base_q[31:RING_BASE_LOW_W] <= (ring_base_q[31:RING_BASE_LOW_W]
@@ -262,20 +279,67 @@ module wptr_csr
     assign csr_rate_session_burst[session] = write_burst_here ? burst_next : rate_burst_q[session];
   end
 
+  // REFUSED COMMANDS
+  // A command that cannot be carried out answers SLVERR and changes nothing.
+  logic write_commit;
+  logic write_kill;
+  logic write_mass_cancel;
+  kill_level_e kill_level;
+  logic [11:0] kill_index;
+  logic kill_beyond_table;
+  mass_cancel_command_t mass_cancel_next;
+  logic commit_refused;
+  logic kill_refused;
+  logic mass_cancel_refused;
+
+  assign write_commit = write_fire && write_address == ADDRESS_COMMIT && write_bits[0];
+  assign write_kill = write_fire && write_address == ADDRESS_KILL;
+  assign write_mass_cancel = write_fire && write_address == ADDRESS_MASS_CANCEL;
+  assign kill_level = kill_level_e'(write_bits[13:12]);
+  assign kill_index = write_bits[11:0];
+  assign kill_beyond_table = kill_level == KILL_FIRM && kill_index >= 12'(FIRMS)
+      || kill_level == KILL_GROUP && kill_index >= 12'(GROUPS);
+  assign mass_cancel_next = '{
+          session: write_bits[SESSION_W-1:0],
+          account_filter: write_bits[8],
+          all_sessions: write_bits[9],
+          account: write_bits[16+:ACCOUNT_W]
+      };
+
+  assign commit_refused = write_commit && !bank_csr_commit_ready;
+  assign kill_refused = write_kill && kill_beyond_table;
+  assign mass_cancel_refused = write_mass_cancel && (!mass_cancel_csr_ready
+      || mass_cancel_next.all_sessions && !mass_cancel_next.account_filter);
+  assign write_refused = commit_refused || kill_refused || mass_cancel_refused;
+
+  // MASS CANCEL COMMAND
+  mass_cancel_command_t mass_cancel_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mass_cancel_q <= '0;
+    end else if (csr_mass_cancel_request) begin
+      mass_cancel_q <= mass_cancel_next;
+    end
+  end
+
   // OUTPUTS AND STROBES
   // Strobes sit in the handshake cycle, and a value that goes with a strobe
   // is already the new one in that cycle.
   assign csr_decision_gate_open = gate_open_q;
   assign csr_order_epoch_write = write_epoch;
   assign csr_order_epoch = write_epoch ? epoch_next : epoch_q;
-  assign csr_bank_commit_request = write_fire && write_address == ADDRESS_COMMIT && write_bits[0];
+  assign csr_bank_commit_request = write_commit && !commit_refused;
   assign csr_account_kill = '{
-          valid: write_fire && write_address == ADDRESS_KILL,
-          level: kill_level_e'(write_bits[13:12]),
-          index: write_bits[11:0],
+          valid: write_kill && !kill_refused,
+          level: kill_level,
+          index: kill_index,
           value: write_bits[16]
       };
+  assign csr_mass_cancel_request = write_mass_cancel && !mass_cancel_refused;
+  assign csr_mass_cancel_command = csr_mass_cancel_request ? mass_cancel_next : mass_cancel_q;
   assign csr_arbiter_report_run = report_run_q;
+  assign csr_arbiter_step_run = step_run_q;
   assign csr_audit_ring_base = {ring_base_q, RING_BASE_LOW_W'(0)};
   assign csr_audit_ring_size_log2 = ring_size_log2_q;
   assign csr_audit_ring_low_water = low_water_q;
@@ -343,7 +407,7 @@ module wptr_csr
     irq_events = '0;
     irq_events[IRQ_FAIL_CLOSED] = audit_csr_irq_fail_closed;
     irq_events[IRQ_COMMIT_DONE] = commit_busy_q && !bank_csr_commit_busy;
-    irq_events[IRQ_MASS_CANCEL_DONE] = 1'b0;
+    irq_events[IRQ_MASS_CANCEL_DONE] = mass_cancel_csr_done;
     irq_events[IRQ_OVERFILL] = report_s22 && decided_s22.outcome == 8'(OUTCOME_OVERFILL);
     irq_events[IRQ_REPORT_DISCARDED] = report_s22 && !decided_s22.accept;
     irq_events[IRQ_AUDIT_ERROR] = audit_csr_irq_error;
@@ -365,6 +429,24 @@ module wptr_csr
   end
 
   assign irq = |(irq_status_q & irq_enable_q);
+
+  // COUNTERS
+  logic [31:0] counter_read_value;
+
+  wptr_csr_counters u_counters (
+      .clk(clk),
+      .rst_n(rst_n),
+      .decided_valid_s22(decided_s22.txn.valid),
+      .decided_source_s22(decided_s22.txn.source),
+      .decided_type_s22(decided_s22.txn.record_type),
+      .decided_outcome_s22(decided_s22.outcome),
+      .sequencer_csr_cycle_count(sequencer_csr_cycle_count),
+      .counter_clear(write_fire && write_address == ADDRESS_COUNTER_CLEAR),
+      .counter_clear_select(write_bits[EVENT_COUNTERS-1:0]),
+      .read_fire(read_fire),
+      .read_address(read_address),
+      .counter_read_value(counter_read_value)
+  );
 
   // READ DATA
   // Reading the low word of COMMIT_SEQ latches its high word
@@ -388,7 +470,7 @@ module wptr_csr
         read_value[7:0] = {
           audit_csr_error,
           query_busy,
-          1'b0,  // mass cancel not built
+          mass_cancel_csr_busy,
           bank_csr_active_bank,
           bank_csr_commit_busy,
           audit_csr_fail_closed,
@@ -400,6 +482,7 @@ module wptr_csr
       ADDRESS_COMMIT_SEQ_LO: read_value = sequencer_csr_commit_sequence[31:0];
       ADDRESS_COMMIT_SEQ_HI: read_value = commit_sequence_high_q;
       ADDRESS_ARB_REPORT_RUN: read_value[7:0] = report_run_q;
+      ADDRESS_ARB_STEP_RUN: read_value[7:0] = step_run_q;
       ADDRESS_LINK_STATUS: read_value[15:0] = {venue_link_up, strategy_link_up};
       ADDRESS_RING_BASE_LO: read_value[31:RING_BASE_LOW_W] = ring_base_q[31:RING_BASE_LOW_W];
       ADDRESS_RING_BASE_HI: read_value = ring_base_q[63:32];
@@ -411,19 +494,24 @@ module wptr_csr
       ADDRESS_FAIL_CLOSED: read_value[0] = audit_csr_fail_closed;
       ADDRESS_IRQ_STATUS: read_value[IRQ_BITS-1:0] = irq_status_q;
       ADDRESS_IRQ_ENABLE: read_value[IRQ_BITS-1:0] = irq_enable_q;
+      ADDRESS_MASS_CANCEL_STATUS: read_value[0] = mass_cancel_csr_busy;
       ADDRESS_QUERY_KEY: begin
         read_value[11:0]  = query_account_q;
         read_value[31:16] = query_instrument_q;
       end
       ADDRESS_QUERY_STATUS: read_value = query_read_value;
       default: begin
-        if (read_address >= ADDRESS_SESSION_RATE && read_address < ADDRESS_SESSION_RATE_END) begin
+        if (read_address >= ADDRESS_COUNTER && read_address < ADDRESS_COUNTER_END) begin
+          read_value = counter_read_value;
+        end else if (read_address >= ADDRESS_SESSION_RATE
+                     && read_address < ADDRESS_SESSION_RATE_END) begin
           if (read_address[2]) begin
             read_value[RATE_BURST_W-1:0] = rate_burst_q[read_address[5:3]];
           end else begin
             read_value = rate_interval_q[read_address[5:3]];
           end
-        end else if (read_address >= ADDRESS_QUERY_SEQ_LO) begin
+        end else if (read_address >= ADDRESS_QUERY_SEQ_LO && read_address < ADDRESS_SESSION_RATE)
+        begin
           read_value = query_read_value;
         end
       end

@@ -55,6 +55,7 @@ module wptr_bank_tb;
   logic [LOAD_ENTRY_W-1:0] instrument_read_data;
   logic [LOAD_ENTRY_W-1:0] account_read_data;
   logic commit_request;
+  logic commit_ready;
   logic commit;
   logic active_bank;
   logic commit_busy;
@@ -97,6 +98,7 @@ module wptr_bank_tb;
       .instrument_bank_read_data(instrument_read_data),
       .account_bank_read_data(account_read_data),
       .csr_bank_commit_request(commit_request),
+      .bank_csr_commit_ready(commit_ready),
       .bank_sequencer_commit(commit),
       .bank_csr_active_bank(active_bank),
       .bank_csr_commit_busy(commit_busy)
@@ -271,6 +273,8 @@ module wptr_bank_tb;
   int unsigned commits_taken;
   int unsigned drain_holds;
   int unsigned held_commits;
+  int unsigned commits_refused;
+  int unsigned full_take_requests;
 
   // RANDOM DATA
   function automatic logic [LOAD_ENTRY_W-1:0] random_entry_bits();
@@ -284,6 +288,10 @@ module wptr_bank_tb;
   endfunction
 
   // CYCLE MODEL
+  localparam int PENDING_COMMITS = 3;  // requests the bank can hold
+  bit model_commit_ready;
+  bit model_full_take;  // a full count gives a commit in this cycle
+
   function automatic bit in_drain(longint at_cycle);
     return any_take && at_cycle >= last_take && at_cycle < last_take + DRAIN_CYCLES;
   endfunction
@@ -323,6 +331,14 @@ module wptr_bank_tb;
             cycle
         ) != 0 || (any_take && cycle < last_take + DRAIN_CYCLES))) begin
       $fatal(1, "cycle %0d: commit_busy %b", cycle, commit_busy);
+    end
+
+    // A full count still takes a request in the cycle a commit leaves it
+    model_commit_ready = requests_before(cycle) < PENDING_COMMITS || expected_take;
+    model_full_take = requests_before(cycle) == PENDING_COMMITS && expected_take;
+    if (commit_ready !== model_commit_ready) begin
+      $fatal(1, "cycle %0d: commit_ready %b with %0d pending, take %b", cycle, commit_ready,
+             requests_before(cycle), expected_take);
     end
     if (expected_take) begin
       void'(commit_requests.pop_front());
@@ -775,8 +791,14 @@ module wptr_bank_tb;
     step();
   endtask
 
+  // The register map asks only while the bank can queue the request
   task automatic request_commit();
-    commit_request = 1'b1;
+    if (model_commit_ready) begin
+      commit_request = 1'b1;
+      if (model_full_take) full_take_requests++;
+    end else begin
+      commits_refused++;
+    end
   endtask
 
   // Bursts waiting from before the end of the sweep go in its first cycle.
@@ -872,6 +894,35 @@ module wptr_bank_tb;
     run_cycles(3 * int'(DRAIN_CYCLES));
   endtask
 
+  // Three requests held behind a write burst fill the count, so ready drops
+  // until the first of them is taken, and a request in that cycle is queued.
+  task automatic commit_full_test();
+    w_valid_percent = 10;
+    b_ready_percent = 100;
+    write_plan.push_back(good_write(TABLE_ACCOUNT, 300, 8));
+    while (!model_write_open) step();
+    repeat (PENDING_COMMITS) begin
+      if (!commit_ready) $fatal(1, "cycle %0d: commit not ready below the full count", cycle);
+      request_commit();
+      step();
+    end
+    if (commit_ready || commit) $fatal(1, "cycle %0d: commit ready with a full count", cycle);
+    request_commit();
+    step();
+    if (requests_before(cycle) != PENDING_COMMITS) $fatal(1, "refused request was counted");
+    while (!commit) begin
+      if (commit_ready) $fatal(1, "cycle %0d: commit ready while full and not taking", cycle);
+      step();
+    end
+    if (!commit_ready) $fatal(1, "cycle %0d: commit not ready in the cycle of a take", cycle);
+    request_commit();
+    step();
+    w_valid_percent = 80;
+    b_ready_percent = 70;
+    while (commit_busy) step();
+    if (commits_refused == 0 || full_take_requests == 0) $fatal(1, "full count not exercised");
+  endtask
+
   task automatic mid_burst_reset();
     write_plan.push_back(good_write(TABLE_ACCOUNT, 200, 8));
     read_plan.push_back(read_of(entry_address(TABLE_INSTRUMENT, 50), 64));
@@ -923,6 +974,7 @@ module wptr_bank_tb;
       wait_idle();
     end
     commit_test();
+    commit_full_test();
     b_ready_percent = 30;
     r_ready_percent = 30;
     random_traffic(150, 1'b1);
@@ -949,6 +1001,8 @@ module wptr_bank_tb;
     $display("okay %0d slverr %0d decerr %0d reads %0d/%0d refused %0d commits %0d beats %0d",
              okay_bursts, slverr_bursts, decerr_bursts, read_okay_bursts, read_error_bursts,
              entries_refused, commits_taken, beats_read);
+    $display("commit requests refused %0d, queued while full in a take cycle %0d", commits_refused,
+             full_take_requests);
     $display("TEST PASSED");
     $finish;
   end

@@ -1,10 +1,13 @@
 // Control register testbench against a model of the register map.
 module wptr_csr_tb;
   import wptr_pkg::*;
+  import wptr_csr_pkg::mass_cancel_command_t;
 
   localparam int WATCHDOG_CYCLES = 400000;
   localparam int INIT_CYCLES = 300;
   localparam int RANDOM_OPERATIONS = 6000;
+  localparam int STREAM_RECORDS = 3000;
+  localparam int EVENT_COUNTERS = 10;
 
   typedef logic [11:0] address_t;
 
@@ -20,6 +23,7 @@ module wptr_csr_tb;
   localparam address_t KILL = 12'h020;
   localparam address_t ARB_REPORT_RUN = 12'h024;
   localparam address_t LINK_STATUS = 12'h028;
+  localparam address_t ARB_STEP_RUN = 12'h02C;
   localparam address_t RING_BASE_LO = 12'h030;
   localparam address_t RING_BASE_HI = 12'h034;
   localparam address_t RING_SIZE_LOG2 = 12'h038;
@@ -48,12 +52,15 @@ module wptr_csr_tb;
   localparam address_t QUERY_FIRM_OPEN = 12'h0B0;
   localparam address_t SESSION_RATE = 12'h0C0;
   localparam address_t COUNTER = 12'h100;
+  localparam address_t COUNTER_END = 12'h158;
+  localparam address_t COUNTER_CLEAR = 12'h158;
+  localparam int CYCLE_COUNTER = 10;
 
   localparam logic [1:0] OKAY = 2'b00;
   localparam logic [1:0] SLVERR = 2'b10;
 
   typedef enum int {
-    ACCESS_NONE,  // unmapped, or a part not built yet
+    ACCESS_NONE,  // unmapped
     ACCESS_RO,
     ACCESS_RW,
     ACCESS_WO,
@@ -62,16 +69,17 @@ module wptr_csr_tb;
 
   // Access type and writable bits of every mapped address
   function automatic access_e access_of(address_t address);
+    if (address >= COUNTER && address < COUNTER_END) return ACCESS_RO;
     if (address >= SESSION_RATE && address < COUNTER) return ACCESS_RW;
     if (address >= QUERY_SEQ_LO && address < SESSION_RATE) return ACCESS_RO;
     case (address)
       ID, VERSION, STATUS, COMMIT_SEQ_LO, COMMIT_SEQ_HI, LINK_STATUS, RING_PRODUCER,
-      RING_DROPPED, QUERY_STATUS:
+      RING_DROPPED, MASS_CANCEL_STATUS, QUERY_STATUS:
       return ACCESS_RO;
-      CONTROL, EPOCH, ARB_REPORT_RUN, RING_BASE_LO, RING_BASE_HI, RING_SIZE_LOG2, RING_CONSUMER,
-      RING_LOW_WATER, IRQ_ENABLE, QUERY_KEY:
+      CONTROL, EPOCH, ARB_REPORT_RUN, ARB_STEP_RUN, RING_BASE_LO, RING_BASE_HI, RING_SIZE_LOG2,
+      RING_CONSUMER, RING_LOW_WATER, IRQ_ENABLE, QUERY_KEY:
       return ACCESS_RW;
-      COMMIT, KILL, QUERY_START: return ACCESS_WO;
+      COMMIT, KILL, MASS_CANCEL, QUERY_START, COUNTER_CLEAR: return ACCESS_WO;
       FAIL_CLOSED, IRQ_STATUS: return ACCESS_W1C;
       default: return ACCESS_NONE;
     endcase
@@ -82,7 +90,7 @@ module wptr_csr_tb;
     case (address)
       CONTROL: return 32'h0000_0001;
       EPOCH: return 32'h0000_FFFF;
-      ARB_REPORT_RUN: return 32'h0000_00FF;
+      ARB_REPORT_RUN, ARB_STEP_RUN: return 32'h0000_00FF;
       RING_BASE_LO: return 32'hFFFF_F000;
       RING_SIZE_LOG2: return 32'h0000_001F;
       IRQ_ENABLE: return 32'h0000_007F;
@@ -114,7 +122,9 @@ module wptr_csr_tb;
   logic init_done;
   logic active_bank;
   logic commit_busy;
+  logic commit_ready;
   sequence_t commit_sequence;
+  cycle_t cycle_count;
   logic [31:0] producer;
   logic [31:0] dropped;
   logic fail_closed;
@@ -129,6 +139,12 @@ module wptr_csr_tb;
   logic commit_request;
   kill_command_t kill;
   logic [7:0] report_run;
+  logic [7:0] step_run;
+  logic mass_cancel_request;
+  mass_cancel_command_t mass_cancel_command;
+  logic mass_cancel_ready;
+  logic mass_cancel_busy;
+  logic mass_cancel_done;
   logic [63:0] ring_base;
   logic [4:0] ring_size_log2;
   logic [31:0] ring_low_water;
@@ -172,7 +188,9 @@ module wptr_csr_tb;
       .init_done(init_done),
       .bank_csr_active_bank(active_bank),
       .bank_csr_commit_busy(commit_busy),
+      .bank_csr_commit_ready(commit_ready),
       .sequencer_csr_commit_sequence(commit_sequence),
+      .sequencer_csr_cycle_count(cycle_count),
       .audit_csr_producer(producer),
       .audit_csr_dropped(dropped),
       .audit_csr_fail_closed(fail_closed),
@@ -187,6 +205,7 @@ module wptr_csr_tb;
       .csr_bank_commit_request(commit_request),
       .csr_account_kill(kill),
       .csr_arbiter_report_run(report_run),
+      .csr_arbiter_step_run(step_run),
       .csr_audit_ring_base(ring_base),
       .csr_audit_ring_size_log2(ring_size_log2),
       .csr_audit_ring_low_water(ring_low_water),
@@ -196,6 +215,11 @@ module wptr_csr_tb;
       .csr_rate_session_interval(rate_interval),
       .csr_rate_session_burst(rate_burst),
       .csr_rate_write(rate_write),
+      .csr_mass_cancel_request(mass_cancel_request),
+      .csr_mass_cancel_command(mass_cancel_command),
+      .mass_cancel_csr_ready(mass_cancel_ready),
+      .mass_cancel_csr_busy(mass_cancel_busy),
+      .mass_cancel_csr_done(mass_cancel_done),
       .csr_arbiter_query_request(query_request),
       .csr_arbiter_query_account(query_account),
       .csr_arbiter_query_instrument(query_instrument),
@@ -243,6 +267,38 @@ module wptr_csr_tb;
   sequence_t model_query_sequence;
   logic [31:0] model_latch[address_t];  // high words, by their own address
   logic model_commit_busy_before;
+  mass_cancel_command_t model_mass_cancel_command;
+
+  // COUNTER MODEL
+  // A decided record presented in cycle t shows in a counter read from
+  // cycle t + 2 on, and a clear in cycle t keeps the record of cycle t - 1.
+  logic [63:0] model_counter[EVENT_COUNTERS];
+  logic [EVENT_COUNTERS-1:0] model_counter_pending;
+
+  function automatic logic [EVENT_COUNTERS-1:0] counted_by(decided_t record);
+    logic [EVENT_COUNTERS-1:0] hits;
+    hits = '0;
+    if (!record.txn.valid) return hits;
+    hits[0] = 1'b1;
+    if (record.txn.source < 5'd8) begin
+      if (record.outcome != 8'h00) hits[4] = 1'b1;
+      else if (record.txn.record_type == 8'h01) hits[1] = 1'b1;
+      else if (record.txn.record_type == 8'h03) hits[2] = 1'b1;
+      else if (record.txn.record_type == 8'h02) hits[3] = 1'b1;
+      if (record.outcome == 8'd27) hits[8] = 1'b1;
+    end else if (record.txn.source < 5'd16) begin
+      if (record.outcome == 8'h00) hits[5] = 1'b1;
+      else if (record.outcome == 8'h44) hits[7:5] = 3'b101;
+      else hits[6] = 1'b1;
+    end else if (record.txn.source == 5'd16) begin
+      hits[9] = 1'b1;
+    end
+    return hits;
+  endfunction
+
+  function automatic logic [63:0] model_counter_value(int counter);
+    return counter == CYCLE_COUNTER ? cycle_count : model_counter[counter];
+  endfunction
 
   function automatic void model_reset();
     stored.delete();
@@ -251,6 +307,7 @@ module wptr_csr_tb;
       if (access_of(address_t'(address)) == ACCESS_RW) stored[address_t'(address)] = '0;
     end
     stored[ARB_REPORT_RUN] = 32'd8;
+    stored[ARB_STEP_RUN] = 32'd8;
     stored[RING_SIZE_LOG2] = 32'd7;
     model_irq_status = '0;
     model_query_busy = 1'b0;
@@ -260,6 +317,9 @@ module wptr_csr_tb;
     model_result = '0;
     model_query_sequence = '0;
     model_commit_busy_before = 1'b0;
+    model_mass_cancel_command = '0;
+    foreach (model_counter[counter]) model_counter[counter] = '0;
+    model_counter_pending = '0;
   endfunction
 
   function automatic logic [31:0] latched(address_t address);
@@ -273,6 +333,10 @@ module wptr_csr_tb;
   // Value a read returns in this cycle, ahead of any write of the same cycle
   function automatic logic [31:0] model_read(address_t address);
     if (access_of(address) == ACCESS_RW) return stored[address];
+    if (address >= COUNTER && address < COUNTER_END) begin
+      if (address[2]) return latched(address);
+      return model_counter_value((int'(address) - int'(COUNTER)) >> 3) [31:0];
+    end
     if (address >= QUERY_ACCOUNT_OPEN && address < SESSION_RATE) begin
       open_notional_t value;
       int word;
@@ -289,7 +353,7 @@ module wptr_csr_tb;
           24'h0,
           audit_error,
           model_query_busy,
-          1'b0,
+          mass_cancel_busy,
           active_bank,
           commit_busy,
           fail_closed,
@@ -304,6 +368,7 @@ module wptr_csr_tb;
       FAIL_CLOSED: return {31'h0, fail_closed};
       IRQ_STATUS: return {25'h0, model_irq_status};
       QUERY_STATUS: return {30'h0, model_result.found, model_query_busy};
+      MASS_CANCEL_STATUS: return {31'h0, mass_cancel_busy};
       QUERY_SEQ_LO: return model_query_sequence[31:0];
       QUERY_OPEN_BUY_LO: return model_result.open_buy[31:0];
       QUERY_OPEN_SELL_LO: return model_result.open_sell[31:0];
@@ -317,6 +382,10 @@ module wptr_csr_tb;
 
   // High words a low-word read latches
   function automatic void model_latch_on_read(address_t address);
+    if (address >= COUNTER && address < COUNTER_END && !address[2]) begin
+      model_latch[address+12'd4] =
+          model_counter_value((int'(address) - int'(COUNTER)) >> 3) [63:32];
+    end
     case (address)
       COMMIT_SEQ_LO: model_latch[COMMIT_SEQ_HI] = commit_sequence[63:32];
       QUERY_SEQ_LO: model_latch[QUERY_SEQ_HI] = model_query_sequence[63:32];
@@ -360,6 +429,15 @@ module wptr_csr_tb;
   int cover_start_ignored;
   int cover_grant_wait;
   int cover_init_blocked;
+  int cover_commit_refused;
+  int cover_kill_refused;
+  int cover_kill_edge;
+  int cover_mass_cancel_request;
+  int cover_mass_cancel_not_ready;
+  int cover_mass_cancel_no_filter;
+  int cover_counter_clear;
+  int cover_clear_with_event;
+  int cover_counter_nonzero;
   int writes_checked;
   int reads_checked;
 
@@ -378,6 +456,12 @@ module wptr_csr_tb;
       logic expect_consumer_write;
       logic expect_clear;
       logic expect_rate_write;
+      logic expect_mass_cancel;
+      logic commit_refused;
+      logic kill_refused;
+      logic mass_cancel_refused;
+      logic counter_clear;
+      mass_cancel_command_t command_written;
       logic [6:0] irq_events;
       logic [6:0] irq_clear;
       logic query_start;
@@ -400,18 +484,31 @@ module wptr_csr_tb;
 
       // Strobes of this cycle
       expect_epoch_write = write_fire && write_address == EPOCH;
-      expect_commit = write_fire && write_address == COMMIT && bits[0];
-      expect_kill = write_fire && write_address == KILL;
+      commit_refused = write_fire && write_address == COMMIT && bits[0] && !commit_ready;
+      expect_commit = write_fire && write_address == COMMIT && bits[0] && commit_ready;
+      kill_refused = write_fire && write_address == KILL
+          && (bits[13:12] == 2'd1 && bits[11:0] > 12'd255
+              || bits[13:12] == 2'd2 && bits[11:0] > 12'd1023);
+      expect_kill = write_fire && write_address == KILL && !kill_refused;
+      mass_cancel_refused = write_fire && write_address == MASS_CANCEL
+          && (!mass_cancel_ready || bits[9] && !bits[8]);
+      expect_mass_cancel = write_fire && write_address == MASS_CANCEL && !mass_cancel_refused;
+      command_written.session = bits[2:0];
+      command_written.account_filter = bits[8];
+      command_written.all_sessions = bits[9];
+      command_written.account = bits[27:16];
+      counter_clear = write_fire && write_address == COUNTER_CLEAR;
       expect_consumer_write = write_fire && write_address == RING_CONSUMER;
       expect_clear = write_fire && write_address == FAIL_CLOSED && bits[0];
       expect_rate_write = write_fire && write_address >= SESSION_RATE && write_address < COUNTER;
       if (epoch_write !== expect_epoch_write || commit_request !== expect_commit
           || kill.valid !== expect_kill || consumer_write !== expect_consumer_write
-          || fail_closed_clear !== expect_clear || rate_write !== expect_rate_write) begin
+          || fail_closed_clear !== expect_clear || rate_write !== expect_rate_write
+          || mass_cancel_request !== expect_mass_cancel) begin
         fail($sformatf(
              {
-               "strobes epoch %b commit %b kill %b consumer %b clear %b rate %b,",
-               " expected %b %b %b %b %b %b"
+               "strobes epoch %b commit %b kill %b consumer %b clear %b rate %b mass cancel %b,",
+               " expected %b %b %b %b %b %b %b"
              },
              epoch_write,
              commit_request,
@@ -419,14 +516,37 @@ module wptr_csr_tb;
              consumer_write,
              fail_closed_clear,
              rate_write,
+             mass_cancel_request,
              expect_epoch_write,
              expect_commit,
              expect_kill,
              expect_consumer_write,
              expect_clear,
-             expect_rate_write
+             expect_rate_write,
+             expect_mass_cancel
              ));
       end
+      if (commit_refused) cover_commit_refused++;
+      if (kill_refused) cover_kill_refused++;
+      if (expect_kill && (bits[11:0] == 12'd255 && bits[13:12] == 2'd1
+                          || bits[11:0] == 12'd1023 && bits[13:12] == 2'd2)) begin
+        cover_kill_edge++;
+      end
+      if (expect_mass_cancel) cover_mass_cancel_request++;
+      if (write_fire && write_address == MASS_CANCEL && !mass_cancel_ready) begin
+        cover_mass_cancel_not_ready++;
+      end
+      if (write_fire && write_address == MASS_CANCEL && mass_cancel_ready && bits[9] && !bits[8])
+      begin
+        cover_mass_cancel_no_filter++;
+      end
+
+      // The command is new in its strobe cycle and held after it
+      if (mass_cancel_command !== (expect_mass_cancel ? command_written :
+                                   model_mass_cancel_command)) begin
+        fail($sformatf("mass cancel command %h", mass_cancel_command));
+      end
+      if (expect_mass_cancel) model_mass_cancel_command = command_written;
       if (expect_epoch_write) cover_strobe[0]++;
       if (expect_commit) cover_strobe[1]++;
       if (expect_kill) cover_strobe[2]++;
@@ -463,6 +583,7 @@ module wptr_csr_tb;
 
       // Levels hold the register until the cycle after the write
       if (gate_open !== stored[CONTROL][0] || report_run !== stored[ARB_REPORT_RUN][7:0]
+          || step_run !== stored[ARB_STEP_RUN][7:0]
           || ring_base !== {stored[RING_BASE_HI], stored[RING_BASE_LO]}
           || ring_size_log2 !== stored[RING_SIZE_LOG2][4:0]
           || ring_low_water !== stored[RING_LOW_WATER]) begin
@@ -525,6 +646,10 @@ module wptr_csr_tb;
         expected.resp = access_of(read_address) == ACCESS_NONE ? SLVERR : OKAY;
         expected.data = model_read(read_address);
         if (expected.resp == SLVERR) cover_slverr_read++;
+        if (read_address >= COUNTER && read_address < COUNTER_END - 12'd8 && expected.data != 0)
+        begin
+          cover_counter_nonzero++;
+        end
         read_responses.push_back(expected);
         model_latch_on_read(read_address);
         if (write_fire && write_address == read_address) cover_same_cycle++;
@@ -536,7 +661,8 @@ module wptr_csr_tb;
       if (write_fire) begin
         response_t expected;
         expected.address = write_address;
-        expected.resp = access_of(write_address) == ACCESS_NONE ? SLVERR : OKAY;
+        expected.resp = access_of(write_address) == ACCESS_NONE || commit_refused || kill_refused ||
+            mass_cancel_refused ? SLVERR : OKAY;
         expected.data = '0;
         if (expected.resp == SLVERR) cover_slverr_write++;
         write_responses.push_back(expected);
@@ -552,6 +678,7 @@ module wptr_csr_tb;
       irq_events = '0;
       irq_events[0] = irq_fail_closed;
       irq_events[1] = model_commit_busy_before && !commit_busy;
+      irq_events[2] = mass_cancel_done;
       irq_events[3] = decided_s22.txn.valid && decided_s22.txn.source >= 5'd8
           && decided_s22.txn.source < 5'd16 && decided_s22.outcome == 8'h44;
       irq_events[4] = decided_s22.txn.valid && decided_s22.txn.source >= 5'd8
@@ -566,6 +693,17 @@ module wptr_csr_tb;
       end
       model_irq_status = (model_irq_status & ~irq_clear) | irq_events;
       model_commit_busy_before = commit_busy;
+
+      // Counters
+      if (counter_clear) cover_counter_clear++;
+      for (int counter = 0; counter < EVENT_COUNTERS; counter++) begin
+        if (counter_clear && bits[counter]) begin
+          if (model_counter_pending[counter]) cover_clear_with_event++;
+          model_counter[counter] = '0;
+        end
+        model_counter[counter] += 64'(model_counter_pending[counter]);
+      end
+      model_counter_pending = counted_by(decided_s22);
 
       // Query state
       if (model_query_request && query_grant) model_query_request = 1'b0;
@@ -696,8 +834,110 @@ module wptr_csr_tb;
   // the query request.
   logic environment_quiet;
   logic environment_queries;
-  int   result_countdown;
-  int   commit_busy_left;
+  int result_countdown;
+  int commit_busy_left;
+  decided_t stream[$];  // records the testbench presents in order
+  int stream_percent = 70;
+
+  // Transaction classes, each with the counters it must raise
+  typedef enum int {
+    CLASS_NEW_ACCEPTED,
+    CLASS_REPLACE_ACCEPTED,
+    CLASS_CANCEL_ACCEPTED,
+    CLASS_STRATEGY_REJECTED,
+    CLASS_VENUE_BUSY,
+    CLASS_MALFORMED,
+    CLASS_REPORT_APPLIED,
+    CLASS_OVERFILL,
+    CLASS_REPORT_DISCARDED,
+    CLASS_STEP_ACCEPTED,
+    CLASS_STEP_SKIPPED,
+    CLASS_QUERY,
+    CLASS_COUNT
+  } class_e;
+
+  int tally[EVENT_COUNTERS];  // expected counts of the directed stream
+
+  function automatic decided_t decided_of(class_e kind);
+    decided_t record;
+    logic [7:0] strategy_types[3] = '{8'h01, 8'h02, 8'h03};
+    logic [7:0] discard_outcomes[5] = '{8'h01, 8'h40, 8'h41, 8'h42, 8'h43};
+    record = '0;
+    record.txn.valid = 1'b1;
+    record.txn.sequence_number = random_word();
+    record.txn.source = 5'($urandom_range(7, 0));
+    record.txn.record_type = strategy_types[$urandom_range(2, 0)];
+    case (kind)
+      CLASS_NEW_ACCEPTED: record.txn.record_type = 8'h01;
+      CLASS_REPLACE_ACCEPTED: record.txn.record_type = 8'h03;
+      CLASS_CANCEL_ACCEPTED: record.txn.record_type = 8'h02;
+      CLASS_STRATEGY_REJECTED: begin
+        record.outcome = 8'($urandom_range(26, 2));
+        if (chance(30)) record.outcome = 8'd28;
+      end
+      CLASS_VENUE_BUSY: record.outcome = 8'd27;
+      CLASS_MALFORMED: begin
+        record.txn.malformed = 1'b1;
+        record.txn.record_type = chance(50) ? 8'h01 : 8'($urandom);
+        record.outcome = 8'd1;
+      end
+      CLASS_REPORT_APPLIED, CLASS_OVERFILL, CLASS_REPORT_DISCARDED: begin
+        record.txn.source = 5'($urandom_range(15, 8));
+        record.txn.record_type = 8'($urandom_range(8'h27, 8'h21));
+        record.outcome = kind == CLASS_REPORT_APPLIED ? 8'h00 : kind == CLASS_OVERFILL ? 8'h44 :
+            discard_outcomes[$urandom_range(4, 0)];
+      end
+      CLASS_STEP_ACCEPTED, CLASS_STEP_SKIPPED: begin
+        record.txn.source = 5'd16;
+        record.txn.record_type = 8'h61;
+        record.outcome = kind == CLASS_STEP_ACCEPTED ? 8'h00 : 8'h45;
+      end
+      default: begin
+        record.txn.source = 5'd17;
+        record.txn.record_type = 8'h62;
+      end
+    endcase
+    record.accept = record.outcome == 8'h00 || record.outcome == 8'h44;
+    return record;
+  endfunction
+
+  // Counters a class raises, written from the register table row by row
+  function automatic void tally_class(class_e kind);
+    tally[0]++;
+    case (kind)
+      CLASS_NEW_ACCEPTED: tally[1]++;
+      CLASS_REPLACE_ACCEPTED: tally[2]++;
+      CLASS_CANCEL_ACCEPTED: tally[3]++;
+      CLASS_STRATEGY_REJECTED, CLASS_MALFORMED: tally[4]++;
+      CLASS_VENUE_BUSY: begin
+        tally[4]++;
+        tally[8]++;
+      end
+      CLASS_REPORT_APPLIED: tally[5]++;
+      CLASS_OVERFILL: begin
+        tally[5]++;
+        tally[7]++;
+      end
+      CLASS_REPORT_DISCARDED: tally[6]++;
+      CLASS_STEP_ACCEPTED, CLASS_STEP_SKIPPED: tally[9]++;
+      default: begin
+      end
+    endcase
+  endfunction
+
+  // Mostly realistic records, some with fields in any combination
+  function automatic decided_t random_decided();
+    decided_t record;
+    if (chance(80)) return decided_of(class_e'($urandom_range(CLASS_COUNT - 1, 0)));
+    record = '0;
+    record.txn.valid = 1'b1;
+    record.txn.source = 5'($urandom);
+    record.txn.record_type = chance(50) ? 8'($urandom_range(3, 1)) : 8'($urandom);
+    record.outcome = chance(30) ? 8'h00 : chance(30) ? 8'h44 : chance(20) ? 8'd27 : 8'($urandom);
+    record.accept = chance(50);
+    record.txn.sequence_number = random_word();
+    return record;
+  endfunction
 
   task automatic environment_cycle();
     irq_fail_closed = 1'b0;
@@ -705,6 +945,7 @@ module wptr_csr_tb;
     query_result_valid = 1'b0;
     decided_s22.txn.valid = 1'b0;
     query_grant = 1'b0;
+    mass_cancel_done = 1'b0;
 
     // Exposure query round trip
     if (query_request && environment_queries && chance(30)) begin
@@ -723,17 +964,13 @@ module wptr_csr_tb;
         decided_s22.txn.sequence_number = random_word();
       end
     end
+    if (!decided_s22.txn.valid && stream.size() != 0 && chance(stream_percent)) begin
+      decided_s22 = stream.pop_front();
+    end
     if (environment_quiet) return;
 
-    // Decided reports and other transactions
-    if (!decided_s22.txn.valid && chance(20)) begin
-      decided_s22.txn.valid = 1'b1;
-      decided_s22.txn.source = chance(60) ? 5'($urandom_range(15, 8)) : 5'($urandom_range(16, 0));
-      decided_s22.accept = chance(60);
-      decided_s22.outcome = chance(50) ? 8'h00 :
-          chance(40) ? 8'h44 : 8'($urandom_range(8'h45, 8'h40));
-      decided_s22.txn.sequence_number = random_word();
-    end
+    // Decided transactions of every class
+    if (!decided_s22.txn.valid && chance(30)) decided_s22 = random_decided();
 
     if (chance(2)) irq_fail_closed = 1'b1;
     if (chance(2)) irq_error = 1'b1;
@@ -752,13 +989,21 @@ module wptr_csr_tb;
     end
     if (chance(3)) strategy_link_up = 8'($urandom);
     if (chance(3)) venue_link_up = 8'($urandom);
+    if (chance(5)) commit_ready = !commit_ready;
+    if (chance(5)) mass_cancel_ready = !mass_cancel_ready;
+    if (chance(4)) mass_cancel_busy = !mass_cancel_busy;
+    if (chance(2)) mass_cancel_done = 1'b1;
   endtask
 
+  // The cycle count runs on its own, as the sequencer's does
   initial begin
     forever begin
       @(posedge clk);
       #1;
-      if (rst_n) environment_cycle();
+      if (rst_n) begin
+        cycle_count = cycle_count + 1'b1;
+        environment_cycle();
+      end
       cycle++;
     end
   end
@@ -767,10 +1012,13 @@ module wptr_csr_tb;
   task automatic reset_gate(int init_cycles);
     rst_n = 1'b0;
     init_done = 1'b0;
+    decided_s22.txn.valid = 1'b0;
+    stream.delete();
     repeat (3) @(posedge clk);
     #1;
     model_reset();
     result_countdown = 0;
+    cycle_count = '0;
     write_responses.delete();
     read_responses.delete();
     rst_n = 1'b1;
@@ -789,6 +1037,7 @@ module wptr_csr_tb;
         CONTROL,
         EPOCH,
         ARB_REPORT_RUN,
+        ARB_STEP_RUN,
         RING_SIZE_LOG2,
         RING_BASE_LO,
         RING_BASE_HI,
@@ -804,6 +1053,7 @@ module wptr_csr_tb;
         32'h0001_0000,
         32'h0,
         32'h0,
+        32'h8,
         32'h8,
         32'h7,
         32'h0,
@@ -826,6 +1076,13 @@ module wptr_csr_tb;
              reset_values[i]
              ));
       end
+    end
+    for (
+        int address = int'(COUNTER); address < int'(COUNTER) + 8 * EVENT_COUNTERS; address += 4
+    ) begin
+      axi_read(address_t'(address), data, response);
+      if (response !== OKAY || data !== 0)
+        fail($sformatf("counter word %h not zero after reset", address));
     end
     for (int session = 0; session < 8; session++) begin
       axi_read(SESSION_RATE + address_t'(8 * session), data, response);
@@ -856,7 +1113,7 @@ module wptr_csr_tb;
         end
       end
     end
-    for (int address = 0; address < 'h100; address += 4) begin
+    for (int address = 0; address < 'h160; address += 4) begin
       logic [31:0] data;
       axi_read(address_t'(address), data, response);
     end
@@ -914,6 +1171,217 @@ module wptr_csr_tb;
     end
   endtask
 
+  // COUNTERS
+  task automatic settle(int cycles);
+    repeat (cycles) begin
+      @(posedge clk);
+      #1;
+    end
+  endtask
+
+  // Stops the random environment once any query in flight has returned
+  task automatic quiet_environment();
+    environment_quiet = 1'b1;
+    wait (!model_query_busy && result_countdown == 0);
+    environment_queries = 1'b0;
+    wait (stream.size() == 0);
+    settle(4);
+  endtask
+
+  task automatic read_counter(int counter, output logic [63:0] value);
+    logic [31:0] low;
+    logic [31:0] high;
+    read_word(COUNTER + address_t'(8 * counter), low);
+    read_word(COUNTER + address_t'(8 * counter + 4), high);
+    value = {high, low};
+  endtask
+
+  task automatic present_stream(int records);
+    for (int i = 0; i < records; i++) begin
+      class_e kind;
+      kind = class_e'($urandom_range(CLASS_COUNT - 1, 0));
+      stream.push_back(decided_of(kind));
+      tally_class(kind);
+    end
+  endtask
+
+  // A stream of records of known classes after a clear of every counter,
+  // read back while it runs and checked against the tally at its end
+  task automatic check_counters();
+    logic [63:0] value;
+    quiet_environment();
+    write_word(COUNTER_CLEAR, 32'h0000_07FF);
+    settle(3);
+    foreach (tally[counter]) tally[counter] = 0;
+    stream_percent = 70;
+    present_stream(STREAM_RECORDS);
+    while (stream.size() != 0) begin
+      read_counter($urandom_range(CYCLE_COUNTER, 0), value);
+    end
+    settle(4);
+    for (int counter = 0; counter < EVENT_COUNTERS; counter++) begin
+      read_counter(counter, value);
+      if (value !== 64'(tally[counter])) begin
+        fail($sformatf(
+             "counter %0d is %0d after the stream, expected %0d", counter, value, tally[counter]));
+      end
+    end
+    $display("stream counts %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", tally[0], tally[1], tally[2],
+             tally[3], tally[4], tally[5], tally[6], tally[7], tally[8], tally[9]);
+    for (int counter = 1; counter < EVENT_COUNTERS; counter++) begin
+      if (tally[counter] == 0) fail($sformatf("stream raised no event of counter %0d", counter));
+    end
+  endtask
+
+  // Clears of single counters while a record arrives every cycle
+  task automatic check_counter_clear();
+    quiet_environment();
+    stream_percent = 100;
+    present_stream(400);
+    repeat (30) begin
+      logic [1:0] response;
+      settle($urandom_range(6, 0));
+      axi_write(COUNTER_CLEAR, chance(20) ? 32'h0000_07FF : 32'(1 << $urandom_range(10, 0)), 4'hF,
+                response);
+      if (response !== OKAY) fail("COUNTER_CLEAR answered SLVERR");
+    end
+    wait (stream.size() == 0);
+    settle(4);
+    for (int counter = 0; counter <= CYCLE_COUNTER; counter++) begin
+      logic [63:0] value;
+      read_counter(counter, value);
+    end
+    stream_percent = 70;
+  endtask
+
+  // The high word of a read stays as the low word read saw it, across a carry
+  // out of the low word between the two reads
+  task automatic check_counter_carry();
+    logic [31:0] low;
+    logic [31:0] high;
+    logic [63:0] preset;
+    quiet_environment();
+
+    // Cycle count, driven here as the sequencer would
+    cycle_count = 64'h0000_0002_FFFF_FFD0;
+    read_word(COUNTER + 12'h50, low);
+    settle(60);
+    read_word(COUNTER + 12'h54, high);
+    if (high !== 32'h2 || low < 32'hFFFF_FFD0) fail($sformatf("cycle count read %h_%h", high, low));
+    read_word(COUNTER + 12'h50, low);
+    read_word(COUNTER + 12'h54, high);
+    if (high !== 32'h3 || low > 32'h0000_0100) fail($sformatf("cycle count read %h_%h", high, low));
+
+    // Sequenced transactions, preset just below a carry. The checker step
+    // rule is off while the force lands.
+    preset = 64'h0000_0004_FFFF_FFFE;
+    $assertoff;
+    force u_dut.u_counters.g_counter[0].count_q = preset;
+    model_counter[0] = preset;
+    #1 release u_dut.u_counters.g_counter[0].count_q;
+    settle(2);
+    $asserton;
+    read_word(COUNTER, low);
+    if (low !== 32'hFFFF_FFFE) fail($sformatf("preset counter low word %h", low));
+    present_stream(5);
+    wait (stream.size() == 0);
+    settle(4);
+    read_word(COUNTER + 12'h4, high);
+    if (high !== 32'h4) fail($sformatf("high word %h torn by the carry", high));
+    read_word(COUNTER, low);
+    read_word(COUNTER + 12'h4, high);
+    if ({high, low} !== preset + 64'd5)
+      fail($sformatf("counter read %h_%h after carry", high, low));
+  endtask
+
+  // MASS CANCEL, KILL AND COMMIT
+  typedef struct {
+    logic [1:0]  level;
+    logic [11:0] index;
+    logic [1:0]  expected;
+  } kill_case_t;
+
+  task automatic check_commands();
+    logic [1:0] response;
+    logic [31:0] data;
+    kill_case_t kill_cases[8] = '{
+        '{2'd1, 12'd255, OKAY},
+        '{2'd1, 12'd256, SLVERR},
+        '{2'd1, 12'd4095, SLVERR},
+        '{2'd2, 12'd1023, OKAY},
+        '{2'd2, 12'd1024, SLVERR},
+        '{2'd2, 12'd2048, SLVERR},
+        '{2'd3, 12'd4095, OKAY},
+        '{2'd0, 12'd4095, OKAY}
+    };
+    quiet_environment();
+
+    // Mass cancel refused while the unit is not ready
+    mass_cancel_ready = 1'b0;
+    axi_write(MASS_CANCEL, 32'h0ABC_0305, 4'hF, response);
+    if (response !== SLVERR) fail("MASS_CANCEL accepted while not ready");
+    mass_cancel_ready = 1'b1;
+    axi_write(MASS_CANCEL, 32'h0ABC_0305, 4'hF, response);
+    if (response !== OKAY) fail("MASS_CANCEL refused while ready");
+    if (mass_cancel_command.session !== 3'd5 || !mass_cancel_command.account_filter
+        || !mass_cancel_command.all_sessions || mass_cancel_command.account !== 12'hABC) begin
+      fail($sformatf("mass cancel command %p", mass_cancel_command));
+    end
+    axi_write(MASS_CANCEL, 32'h0123_0202, 4'hF, response);
+    if (response !== SLVERR) fail("MASS_CANCEL of every session without an account accepted");
+    axi_write(MASS_CANCEL, 32'h0123_0002, 4'hF, response);
+    if (response !== OKAY) fail("MASS_CANCEL of one session refused");
+
+    // Busy and done
+    mass_cancel_busy = 1'b1;
+    read_word(MASS_CANCEL_STATUS, data);
+    if (data !== 32'h1) fail("MASS_CANCEL_STATUS not busy");
+    read_word(STATUS, data);
+    if (data[5] !== 1'b1) fail("STATUS.mass_cancel_busy not set");
+    mass_cancel_busy = 1'b0;
+    read_word(MASS_CANCEL_STATUS, data);
+    if (data !== 32'h0) fail("MASS_CANCEL_STATUS busy after the walk");
+    write_word(IRQ_STATUS, 32'h4);
+    @(posedge clk);
+    #2;
+    mass_cancel_done = 1'b1;
+    settle(2);
+    read_word(IRQ_STATUS, data);
+    if (data[2] !== 1'b1) fail("mass cancel done not in IRQ_STATUS");
+    write_word(IRQ_STATUS, 32'h4);
+    read_word(IRQ_STATUS, data);
+    if (data[2] !== 1'b0) fail("mass cancel done not cleared");
+
+    // Step run bound
+    write_word(ARB_STEP_RUN, 32'h0000_0103);
+    read_word(ARB_STEP_RUN, data);
+    if (data !== 32'h3 || step_run !== 8'd3) fail("ARB_STEP_RUN not written");
+
+    // Kill index beyond its table
+    foreach (kill_cases[i]) begin
+      axi_write(KILL, {15'h0, 1'b1, 2'b00, kill_cases[i].level, kill_cases[i].index}, 4'hF,
+                response);
+      if (response !== kill_cases[i].expected) begin
+        fail($sformatf(
+             "KILL level %0d index %0d answered %b",
+             kill_cases[i].level,
+             kill_cases[i].index,
+             response
+             ));
+      end
+    end
+
+    // Commit that cannot be queued
+    commit_ready = 1'b0;
+    axi_write(COMMIT, 32'h1, 4'hF, response);
+    if (response !== SLVERR) fail("COMMIT accepted while the bank cannot queue it");
+    axi_write(COMMIT, 32'h0, 4'hF, response);
+    if (response !== OKAY) fail("COMMIT of zero refused");
+    commit_ready = 1'b1;
+    axi_write(COMMIT, 32'h1, 4'hF, response);
+    if (response !== OKAY) fail("COMMIT refused while the bank can queue it");
+  endtask
+
   // A read and a write of one register accepted in the same cycle
   task automatic same_cycle(address_t address);
     logic [31:0] data;
@@ -962,15 +1430,27 @@ module wptr_csr_tb;
     int pick;
     pick = $urandom_range(99, 0);
     if (pick < 10) return address_t'($urandom) & 12'hFFC;
-    if (pick < 25) return SESSION_RATE + address_t'(4 * $urandom_range(15, 0));
-    if (pick < 35) return QUERY_SEQ_LO + address_t'(4 * $urandom_range(19, 0));
-    return address_t'(4 * $urandom_range(26, 0));
+    if (pick < 22) return SESSION_RATE + address_t'(4 * $urandom_range(15, 0));
+    if (pick < 30) return QUERY_SEQ_LO + address_t'(4 * $urandom_range(19, 0));
+    if (pick < 42) return COUNTER + address_t'(4 * $urandom_range(23, 0));
+    if (pick < 50) return chance(50) ? MASS_CANCEL : KILL;
+    return address_t'(4 * $urandom_range(27, 0));
   endfunction
 
   function automatic logic [31:0] random_data(address_t address);
     if (address == QUERY_START || address == COMMIT || address == FAIL_CLOSED) begin
       return chance(70) ? 32'h1 : $urandom;
     end
+    if (address == KILL && chance(50)) begin
+      return {
+        15'($urandom),
+        1'($urandom),
+        2'($urandom),
+        2'($urandom_range(2, 1)),
+        chance(50) ? 12'($urandom_range(1023, 0)) : 12'($urandom_range(300, 200))
+      };
+    end
+    if (address == COUNTER_CLEAR) return chance(70) ? 32'(1 << $urandom_range(10, 0)) : $urandom;
     if (address == IRQ_STATUS) return 32'($urandom_range(127, 0));
     if (address == CONTROL) return chance(70) ? 32'h1 : 32'h0;
     return $urandom;
@@ -1011,7 +1491,12 @@ module wptr_csr_tb;
     active_bank = 1'b0;
     commit_busy = 1'b0;
     commit_busy_left = 0;
+    commit_ready = 1'b1;
     commit_sequence = '0;
+    cycle_count = '0;
+    mass_cancel_ready = 1'b1;
+    mass_cancel_busy = 1'b0;
+    mass_cancel_done = 1'b0;
     producer = '0;
     dropped = '0;
     fail_closed = 1'b0;
@@ -1055,6 +1540,12 @@ module wptr_csr_tb;
     sweep_writes();
     check_latches();
     check_query();
+    check_commands();
+    check_counters();
+    check_counter_clear();
+    check_counter_carry();
+    environment_quiet   = 1'b0;
+    environment_queries = 1'b1;
     same_cycle(EPOCH);
     same_cycle(IRQ_ENABLE);
     same_cycle(SESSION_RATE + 12'h14);
@@ -1087,15 +1578,25 @@ module wptr_csr_tb;
              cover_start_ignored, cover_grant_wait);
     if (write_responses.size() != 0 || read_responses.size() != 0) fail("responses missing");
     foreach (cover_strobe[i]) if (cover_strobe[i] == 0) fail("a strobe was never written");
+    $display("commits refused %0d, kills refused %0d, kills at the table edge %0d",
+             cover_commit_refused, cover_kill_refused, cover_kill_edge);
+    $display("mass cancels %0d, refused not ready %0d, refused without account %0d",
+             cover_mass_cancel_request, cover_mass_cancel_not_ready, cover_mass_cancel_no_filter);
+    $display("counter clears %0d, cleared with an event %0d, non-zero counter reads %0d",
+             cover_counter_clear, cover_clear_with_event, cover_counter_nonzero);
     foreach (cover_irq_set[i]) begin
-      if (i != 2 && (cover_irq_set[i] == 0 || cover_irq_cleared[i] == 0)) begin
+      if (cover_irq_set[i] == 0 || cover_irq_cleared[i] == 0) begin
         fail($sformatf("IRQ_STATUS bit %0d never set and cleared", i));
       end
     end
     if (cover_same_cycle == 0 || cover_slverr_read == 0 || cover_slverr_write == 0
         || cover_b_stall == 0 || cover_r_stall == 0 || cover_aw_first == 0 || cover_w_first == 0
         || cover_init_blocked == 0 || cover_irq_high == 0 || cover_start_ignored == 0
-        || cover_grant_wait == 0) begin
+        || cover_grant_wait == 0 || cover_commit_refused == 0 || cover_kill_refused == 0
+        || cover_kill_edge == 0 || cover_mass_cancel_request == 0
+        || cover_mass_cancel_not_ready == 0 || cover_mass_cancel_no_filter == 0
+        || cover_counter_clear == 0 || cover_clear_with_event == 0
+        || cover_counter_nonzero == 0) begin
       fail("a case was not covered");
     end
     $display("TEST PASSED");
