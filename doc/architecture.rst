@@ -185,66 +185,238 @@ A working venue never meets this case.
 State and RAMs
 --------------
 
+Every RAM is an instance of ``wptr_ram_1r1w`` or ``wptr_ram_1rw``, and the
+wrapper picks its mapping from depth and width. An array of up to 4,096 bits
+becomes flops. A larger one is tiled from the PDK macros: fakeram7 one-port
+macros for 1RW, and register-file macros with one read and one write port for
+1R1W. The wrapper takes the macro that needs the fewest tiles, then the one
+that leaves the fewest unused bits. In the table, the mapping gives the macro
+and the tiles of one instance as rows by columns, then the total over all
+instances.
+
 .. list-table::
    :header-rows: 1
-   :widths: 28 22 18 32
+   :widths: 17 15 17 7 7 20 17
 
    * - Structure
+     - Unit
      - Size
      - Ports
+     - Read latency
+     - Mapping
      - Notes
    * - Instrument attributes
-     - 2 x 65,536
+     - ``wptr_instrument``
+     - 2 x 65,536 x 403
      - 1RW per bank
+     - 1
+     - fakeram7_2048x39, 32 x 11 = 352 each, 704
      - Host fields and M9
-   * - Tick tables
-     - 2 x 256, 8 bands a word
-     - 1RW per bank
-     - All bands read at once
+   * - Tick bands
+     - ``wptr_instrument``
+     - 2 x 8 x 256 x 198
+     - 1RW per RAM
+     - 1
+     - fakeram7_256x256, 1 each, 16
+     - One RAM per band, so all bands are read at once
    * - Reference prices
-     - 65,536
+     - ``wptr_instrument_reference``
+     - 65,536 x 128
      - 1R1W
-     - Valid bits in 4,096 x 16
-   * - Account, group, firm limits
-     - 2 x 4,096, 2 x 1,024, 2 x 256
+     - 2
+     - fakeregfile_128x64, 512 x 2 = 1,024
+     - Price and arrival
+   * - Reference valid bits
+     - ``wptr_instrument_reference``
+     - 2 x 4,096 x 16
+     - 1R1W
+     - 1
+     - fakeregfile_128x64, 32 x 1 = 32 each, 64
+     - Feed and pipeline copies take the same writes
+   * - Account entries
+     - ``wptr_account``
+     - 2 x 4,096 x 435
      - 1RW per bank
+     - 1
+     - fakeram7_2048x39, 2 x 12 = 24 each, 48
      - One array per level
+   * - Group limits
+     - ``wptr_account``
+     - 2 x 1,024 x 232
+     - 1RW per bank
+     - 1
+     - fakeram7_256x256, 4 x 1 = 4 each, 8
+     -
+   * - Firm limits
+     - ``wptr_account``
+     - 2 x 256 x 232
+     - 1RW per bank
+     - 1
+     - fakeram7_256x256, 1 each, 2
+     -
    * - Kill bits
+     - ``wptr_account``
      - 4,096, 1,024, 256, 1
      - Flops
+     -
+     - Flops
      - Read at D-1
-   * - Client-ID index
-     - 2 x 16,384 x 8 ways
-     - 1R1W per table
-     - Key and slot per way
-   * - Order storage
-     - 131,072
-     - 1R1W per writer group
-     - Split by writer, no write mask
+   * - Client-ID index keys
+     - ``wptr_order_index``
+     - 2 tables x 8 ways x 16,384 x 100
+     - 1R1W
+     - 2
+     - fakeregfile_128x64, 128 x 2 = 256 each, 4,096
+     - Session, client ID, slot and generation per way
+   * - Index valid bits for lookup
+     - ``wptr_order_index``
+     - 2 x 2,048 x 64
+     - 1R1W
+     - 2
+     - fakeregfile_128x64, 16 x 1 = 16 each, 32
+     - Eight buckets a word, cleared by the init sweep
+   * - Index valid bits for update
+     - ``wptr_order_index``
+     - 2 x 2,048 x 64
+     - 1R1W
+     - 1
+     - fakeregfile_128x64, 16 x 1 = 16 each, 32
+     - Same writes as the lookup copy, read at stage 19
+   * - Order creation fields
+     - ``wptr_order``
+     - 131,072 x 213
+     - 1R1W
+     - 2
+     - fakeregfile_128x64, 1,024 x 4 = 4,096
+     - Written by the new order only
+   * - Order state
+     - ``wptr_order``
+     - 131,072 x 380
+     - 1R1W
+     - 2
+     - fakeregfile_128x64, 1,024 x 6 = 6,144
+     - Rewritten whole by every commit, no write mask
    * - Free list
-     - 131,072
-     - 1R1W stack
-     - Never-used slots from a counter
-   * - Session links
-     - 131,072
-     - Next and prev, 1R1W each
+     - ``wptr_order_free``
+     - 131,072 x 33
+     - 1R1W
+     - 2
+     - fakeregfile_128x64, 1,024 x 1 = 1,024
+     - Stack of slot and generation, never-used slots from a counter
+   * - Session links, next
+     - ``wptr_order_links``
+     - 131,072 x 65
+     - 1R1W
+     - 2
+     - fakeregfile_128x64, 1,024 x 2 = 2,048
      - Updated after D
-   * - Position store
-     - 2 x 32,768 x 4 ways
-     - 1R1W per table
-     - Valid bits in 4,096 x 64
-   * - Level open notional
-     - 4,096, 1,024, 256
-     - 1R1W each
+   * - Session links, prev
+     - ``wptr_order_links``
+     - 131,072 x 33
+     - 1R1W
+     - 2
+     - fakeregfile_128x64, 1,024 x 1 = 1,024
+     - Updated after D
+   * - Position ways
+     - ``wptr_position_store``
+     - 2 choices x 4 ways x 32,768 x 220
+     - 1R1W
+     - 2
+     - fakeregfile_128x64, 256 x 4 = 1,024 each, 8,192
+     - Key and amounts per way
+   * - Position valid bits
+     - ``wptr_position_store``
+     - 2 x 2,048 x 64
+     - 1R1W
+     - 2
+     - fakeregfile_128x64, 16 x 1 = 16 each, 32
+     - Sixteen buckets a word, cleared by the init sweep
+   * - Account open notional
+     - ``wptr_position_store``
+     - 4,096 x 128
+     - 1R1W
+     - 2
+     - fakeregfile_128x64, 32 x 2 = 64
+     - Zeroed by the init sweep
+   * - Group open notional
+     - ``wptr_position_store``
+     - 1,024 x 128
+     - 1R1W
+     - 2
+     - fakeregfile_128x64, 8 x 2 = 16
+     - Zeroed by the init sweep
+   * - Firm open notional
+     - ``wptr_position_store``
+     - 256 x 128
+     - 1R1W
+     - 2
+     - fakeregfile_128x64, 2 x 2 = 4
      - Zeroed by the init sweep
    * - Account rate state
-     - 4,096
+     - ``wptr_rate``
+     - 4,096 x 64
      - 1R1W
+     - 2
+     - fakeregfile_128x64, 32 x 1 = 32
      - Zeroed by the init sweep
+   * - Decision payload ring
+     - ``wptr_decision``
+     - 32 x 456
+     - 1R1W
+     - 1
+     - fakeregfile_64x64, 1 x 8 = 8
+     - Written at stage 1, read for stage 22
+   * - Decision order-field ring
+     - ``wptr_decision``
+     - 16 x 99
+     - 1R1W
+     - 1
+     - Flops (1,584 bits)
+     - Written at E, read for stage 22
+   * - Venue FIFOs
+     - ``wptr_egress``
+     - 8 x 32 x 403
+     - 1R1W
+     - 1
+     - fakeregfile_64x64, 1 x 7 = 7 each, 56
+     - Store of ``wptr_fifo``, behind two output registers
+   * - Response FIFOs
+     - ``wptr_egress``
+     - 8 x 8 x 272
+     - 1R1W
+     - 1
+     - Flops (2,176 bits each)
+     - Store of ``wptr_fifo``
+   * - Audit record buffer
+     - ``wptr_audit_writer``
+     - 64 x 256
+     - 1R1W
+     - 1
+     - fakeregfile_64x64, 1 x 4 = 4
+     - Store of ``wptr_fifo``
+   * - Audit burst queue
+     - ``wptr_audit_writer``
+     - 16 x 6
+     - 1R1W
+     - 1
+     - Flops (96 bits)
+     - Store of ``wptr_fifo``
+   * - Total
+     -
+     -
+     -
+     -
+     - 27,924 fakeregfile_128x64, 752 fakeram7_2048x39, 68 fakeregfile_64x64,
+       26 fakeram7_256x256, so 28,770 macros
+     - fakeregfile_32x46 and fakeram7_128x64 are not used
 
-RAMs are reached only through ``wptr_ram_1r1w`` and ``wptr_ram_1rw``. Arrays
-of up to 4,096 bits become flops. Larger ones are tiled from the PDK macros:
-one-port fakeram7 macros for 1RW, and 1R1W register-file macros for 1R1W.
+These counts agree with the macro instances of ``wptr_top`` as Yosys
+elaborates it. A 1R1W wrapper on macros delays each write by a cycle and
+returns the pending word when a read hits it, so it adds two registers of
+the RAM width. Arrays whose every entry is compared or read in the same cycle
+stay in flops and are not RAMs: the young-order window, the track and history
+lines of ``wptr_order``, and the 24 young-order notionals (166 bits each,
+3,984 bits) of ``wptr_position_headroom``.
 
 Banked tables are read by the pipeline in the active bank and written by the
 loader in the shadow bank, so one port per bank is enough. After a commit the
@@ -330,3 +502,184 @@ Flow control
   record and fails the gate closed, so a host that stops reading never stalls
   the pipeline.
 - Kill and links act at D. Cancels are never blocked.
+
+Mass cancel
+-----------
+
+``wptr_mass_cancel`` sits in ``rtl/mass_cancel`` and reads the session lists
+of ``wptr_order_links``. It turns disconnects, cancel rejects of disconnected
+sessions and ``MASS_CANCEL`` commands into requests, walks one request at a
+time over its session's list, and hands steps to the arbiter. It never writes
+order state. Steps are decided in the pipeline like strategy cancels, so the
+unit only has to pick orders and keep each step's credit safe.
+
+List word
+~~~~~~~~~
+
+The walk needs the venue and account of an order before it asks for a step,
+and the remove of an order must be able to rewrite its newer neighbour's word
+without a write mask. The session lists therefore keep these words.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Store
+     - Content
+   * - Next memory, per slot
+     - Generation of the slot's own order, then the link to the next older
+       order: end flag, slot, generation, venue, account (65 bits)
+   * - Prev memory, per slot
+     - Slot and generation of the next newer order (33 bits)
+   * - Head, per session
+     - Link to the newest order, same layout as a next link
+
+An insert writes the new slot's next word with its own generation and the
+old head link, and points the old head's prev word at the new slot. A remove
+writes the newer neighbour's next word from two reads of the removed slot,
+the neighbour's slot and generation from its prev word and the link from its
+next word, and points the older neighbour's prev word at the newer one.
+Removing the newest order rewrites the head instead. Nothing is written at
+the removed slot. Inserts never read the next memory, so a walker read shares
+its read port with every list operation except a remove. Every remove is also
+sent to the walker in stage l4 with the removed order's own link.
+
+State
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - State
+     - Content
+   * - Capture line
+     - Six stages of new requests per place, so the boundary is loaded from
+       the head registers in cycle *c* + 6
+   * - Places
+     - Per place a valid bit (set when the boundary is loaded), the boundary
+       link, the venue set, a retry flag and a merged flag
+   * - Host command
+     - In-progress bit, account filter and account
+   * - Search pointer
+     - Place of the last walk
+   * - Walk
+     - Active bit, place, retry set, end-of-list flag, count of granted
+       steps not yet past stage 22
+   * - Visit
+     - The order being handled (its link), its next link once known, step
+       done, read pending and in flight, read age, short-credit count
+   * - Cancel counts
+     - Per venue, strategy cancels and steps in stages 1 to 21, kept as a
+       21-deep line behind the arbiter's stage-0 register and a counter per
+       venue, plus the stage-0 transaction itself
+   * - Disconnect flags
+     - ``cancel_on_disconnect`` of every account in both banks, 2 x 4,096
+       flops written from ``bank_load_write``
+
+Every removal that the list reports is applied in the same cycle to the
+boundary of every place, to the visit's next link, and to the visit itself
+while its next link is not known yet. The visit then takes the removed
+order's link as its next link and ignores its read. No link the unit holds
+can name a freed slot, so the own generation in a read result is only
+checked by an assertion.
+
+Interfaces
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 42 8 50
+
+   * - Signal
+     - Dir
+     - Content
+   * - ``strategy_link_up``
+     - in
+     - Link bits, registered once. A fall raises a disconnect request
+   * - ``csr_mass_cancel_request``, ``csr_mass_cancel_command``
+     - in
+     - Accepted ``MASS_CANCEL`` write, in its handshake cycle
+   * - ``mass_cancel_csr_ready``
+     - out
+     - Low while a host command is in progress
+   * - ``mass_cancel_csr_busy``, ``mass_cancel_csr_done``
+     - out
+     - Status bit, and a pulse in the cycle *e* after which busy falls
+   * - ``mass_cancel_arbiter_request``, ``_session``, ``_slot``,
+       ``_generation``, ``_venue``
+     - out
+     - Step of the visit. The venue goes into the step record's header for
+       the cancel counts
+   * - ``arbiter_mass_cancel_grant``
+     - in
+     - Step granted, sequenced in the next cycle
+   * - ``mass_cancel_arbiter_hold``
+     - out
+     - No report grant in this cycle
+   * - ``arbiter_sequencer_valid_s0``, ``_source_s0``, ``_header_s0``
+     - in
+     - Transaction in stage 0 (record bits [63:0]), for the cancel counts
+   * - ``sequencer_mass_cancel_bank``
+     - in
+     - Bank of a transaction sequenced in the next cycle
+   * - ``egress_mass_cancel_credit_free``
+     - in
+     - Free credits per venue after the take in stage 22
+   * - ``decision_mass_cancel_decided_s22``
+     - in
+     - ``decided_t``, for applied cancel rejects (with the order's session in
+       ``order_session``) and for the unit's own steps leaving stage 22
+   * - ``bank_load_write``
+     - in
+     - Account entries written to the shadow bank
+   * - ``walker_links_read_l0``
+     - out
+     - Read of one slot's next word
+   * - ``links_walker_read_ready``
+     - in
+     - The read is taken, because the list operation of this cycle is not a
+       remove
+   * - ``links_walker_result_l4``
+     - in
+     - Own generation and next link of the slot read
+   * - ``links_walker_head``
+     - in
+     - Head link of every session, as registered after stage l3
+   * - ``links_walker_remove_l4``
+     - in
+     - Slot, generation and own link of every removed order
+
+The arbiter keeps the step run count next to the report run count and takes
+``ARB_STEP_RUN`` from the register file. ``wptr_egress_credit`` keeps its
+counters as they are, and ``wptr_egress`` passes out the free count less the
+take in stage 22. The ``CREDIT_STEP`` kind already takes the credit at D
+without a venue-busy vote.
+
+Cycle budget
+~~~~~~~~~~~~
+
+A visit starts in the cycle after its link is known. In that first cycle the
+read of the order's next word is presented, and a step is requested if the
+order is to be stepped and its venue's credit allows. When the read is taken
+at once, the next link arrives four cycles later, and the next visit starts
+in the cycle after, so a walk visits one order every 5 cycles while steps are
+granted within 4 cycles of their request. A read that waits for a free port
+or a step that waits for its grant or its credit only delays the next visit.
+An order is left at the latest in its 24th cycle of short credit, and a read
+is taken within 32 cycles, so every visit ends within a bounded time once its
+step is granted.
+
+The first order of a walk is its boundary, which is already a link, so a
+disconnect in cycle *c* can have its first step requested in *c* + 8,
+sequenced in *c* + 9, and its venue record on the port in *c* + 33 when
+nothing else competes. A list of 131,072 orders takes at least 655,360 cycles
+(1.7 ms) per walk. On one venue, the reservation lets at most 4 steps be in
+stages 0 to 21, about 4 steps in 23 cycles, and the port drains one record
+every 8 cycles, so 131,072 orders on a single venue take at least 1,048,576
+cycles (2.7 ms). A held cycle costs one report grant at most once per read,
+and needs removes in stage 22 in 8 cycles running.
+
+Steps do not follow the same-session spacing. They name orders by handle,
+as reports do, never a young one, and the order flags resolve a step next to
+a cancel or replace of its order like any two transactions on one order.

@@ -3,7 +3,8 @@ Design review
 
 The plan was reviewed before design work by reviewers who had no part in it,
 working concrete cases through it. A second reading of the plan added cases
-R14 to R19. Each row gives the failing case, its severity, the fix now in the
+R14 to R19. Rows R20 onward come from a review of the mass-cancel design,
+which worked cases through its specification. Each row gives the failing case, its severity, the fix now in the
 specification or the reason for none, and the test or run that covers it.
 Where the test does not exist yet, the row says so, and the case is in the
 top-level test plan (``dv/top/test_plan.rst``).
@@ -168,3 +169,105 @@ top-level test plan (``dv/top/test_plan.rst``).
      - A replace ack with *T'* - *F* <= 0 ends the order and releases its
        whole reservation.
      - ``model`` self-test; top-level case planned
+   * - R20
+     - Venue 3 holds TREADY low with a full FIFO. Session 0's walk skips its
+       venue-3 orders pass after pass and never ends, so session 1's
+       disconnect is never walked and a queued host command never finishes.
+     - high
+     - A walk is one pass. A request with skipped orders goes back to its
+       place with the skipped venues as its venue set and is walked again
+       only when one of them can take a step, while the round robin moves
+       on. Busy stays high meanwhile.
+     - ``mass_cancel`` unit test (venue without credit); top-level case
+       planned
+   * - R21
+     - A cancel reject lands after a short walk has ended, so the order
+       works on for a disconnected session. On a long walk, rejects from any
+       session keep adding passes for ever.
+     - high
+     - Walks no longer retry rejects. A cancel reject applied to an order of
+       a session whose link is low raises a disconnect request of that
+       session, which merges with a waiting one. A host command leaves a
+       rejected order live.
+     - ``mass_cancel`` unit test (reject while disconnected); top-level case
+       planned
+   * - R22
+     - ``ARB_STEP_RUN`` has no register, ``MASS_CANCEL`` has no
+       ``all_sessions`` bit, a refused write is undefined, and the host can
+       only learn that its command finished by getting SLVERR.
+     - medium
+     - The register table gives ``ARB_STEP_RUN``, ``all_sessions`` and the
+       refusal rule (SLVERR, nothing changes). ``MASS_CANCEL_STATUS[1]``
+       reads 1 while a host command is in progress.
+     - ``csr`` unit test; ``mass_cancel`` unit test (ready output)
+   * - R23
+     - The walker captures both banks' ``cancel_on_disconnect`` bits when a
+       link arrives. A commit clearing the bit lands while the order waits
+       for credit, and the step is sequenced in a bank where the bit is
+       clear.
+     - medium
+     - Nothing is captured. The flag of the visited order's account is read
+       from the flops in every cycle it waits, in the bank of the next
+       sequencing cycle.
+     - ``mass_cancel`` unit test (commits during walks)
+   * - R24
+     - A link falls every 4,000 cycles. Each fall restarts the pass at the
+       head, so the walk never reaches the tail and re-steps orders it has
+       already cancelled.
+     - low
+     - A second disconnect no longer restarts a running walk. The walk
+       finishes its pass, and the merged request gets one more walk from its
+       new boundary.
+     - ``mass_cancel`` unit test (second disconnect during a walk)
+   * - R25
+     - The stated budget of 1.4 ms per list ignores the credit reservation
+       and the port rate, and a query can wait for a whole walk.
+     - low
+     - Budgets stated in the architecture (2.7 ms for 131,072 orders on one
+       venue). Queries rank above steps in the internal class, so a query
+       waits only for the report run.
+     - Not a functional change; arbiter test planned for the query order
+   * - R26
+     - A ``MASS_CANCEL`` at *c* while a walk ends at *c* + 2 lets busy fall
+       before the new request has been walked.
+     - medium
+     - A request waits from *c* + 1, also in its six-cycle capture line, so
+       busy stays high.
+     - ``mass_cancel`` unit test (busy against the model every cycle)
+   * - R27
+     - A replace ack or reject reaches an order that is cancel-pending and
+       replace-pending, and it is unclear which pending state clears.
+     - low
+     - Only replace-pending clears. The order stays cancel-pending.
+     - ``model`` self-test planned; top-level case planned
+   * - R28
+     - Disconnect coverage refers to the bank of a step that is never
+       issued, and a passed-over order leaves no record, so the end of a
+       walk cannot be checked after a commit.
+     - medium
+     - The end-of-request property is stated for accounts whose bit stayed
+       set in the active bank from the sequence point to the end of the
+       last walk, and every disconnect step must have the bit set in its
+       own bank.
+     - ``mass_cancel`` unit test
+   * - R29
+     - Which cancel rejects add to a walk's retry set is not stated.
+     - low
+     - None do, see R21.
+     - ``mass_cancel`` unit test
+   * - R30
+     - It is unclear whether the query rule of the step run overrides a
+       report that the report run still allows.
+     - low
+     - The step run only picks between the lower classes, and never takes a
+       cycle from a report.
+     - Arbiter test planned
+   * - R31
+     - A serial model cannot predict which steps occur, so a testbench
+       cannot check their outcomes.
+     - medium
+     - The testbench takes each step from its audit record, and the model
+       decides its outcome. The walk is checked by the end-of-request
+       property when busy falls.
+     - ``mass_cancel`` unit test (steps taken from the unit's outputs);
+       top-level case planned

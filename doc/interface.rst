@@ -361,14 +361,35 @@ the cycle in which it is issued), the value of ``ptp_time`` in that cycle,
 and the active bank bit.
 
 Arbitration picks the transaction of each cycle from three classes: reports
-first, then internal requests (mass-cancel steps, then exposure queries),
+first, then internal requests (exposure queries, then mass-cancel steps),
 then strategy records. Ports rotate round robin within the report class and
 within the strategy class. A strategy port is not granted in the two cycles
 after its own grant. While a non-report record waits, at most
 ``ARB_REPORT_RUN`` consecutive report grants are made (0 counts as 1), and
-then one non-report is granted. The sequencer issues nothing in a cycle only
-when no record is waiting or when the audit buffer has no free entry (the
-audit buffer fills only when the audit memory holds off writes).
+then one non-report is granted.
+
+While a strategy record waits, at most ``ARB_STEP_RUN`` steps are granted
+(0 counts as 1) between two strategy grants. Report and query grants in
+between do not reset the count, and a strategy grant or a cycle in which no
+strategy record waits does. Once the count is spent, a step is passed over in
+every cycle in which a strategy port is eligible, and the non-report grant of
+that cycle goes to the strategy class. The step run never takes a cycle from
+a report that the report run allows. A port in its two-cycle pause counts as
+waiting but is not eligible, so a step can still take a cycle that the port
+could not use. With every class saturated and no query waiting, the strategy
+class receives at least one grant in every (``ARB_STEP_RUN`` + 1) x
+(``ARB_REPORT_RUN`` + 1) cycles. A query waits for at most
+``ARB_REPORT_RUN`` report grants, because it ranks above steps. The pause
+applies to strategy ports only. Steps of a session can be sequenced next to its strategy records,
+because a step never names a young order and meets the other transactions on
+its order through the order flags.
+
+The mass-cancel unit can hold arbitration for one cycle for a list read (see
+`Walks`_). No report is granted in a held cycle, and a held cycle in which
+nothing is granted does not count as a report grant. The sequencer issues
+nothing in a cycle only when no record is waiting, when the audit buffer has
+no free entry (the audit buffer fills only when the audit memory holds off
+writes), or when the cycle is held and only reports wait.
 
 Order state
 -----------
@@ -503,26 +524,276 @@ query is busy is ignored.
 Mass cancel and cancel-on-disconnect
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-When a session disconnects, every live order of that session whose account
-has ``cancel_on_disconnect`` set is cancelled. The host can also cancel every
-live order of a session, optionally only those of one account, through
-``MASS_CANCEL``.
+When a session disconnects, every order of that session that was live at the
+disconnect and whose account has ``cancel_on_disconnect`` set is cancelled.
+The host can also cancel, through ``MASS_CANCEL``, the live orders of one
+session, of one session and one account, or of one account on every session.
+The gate carries out each such request as a walk over the session's list of
+live orders, and sends each cancel of the walk as a transaction of its own,
+a step. The mass-cancel unit is not yet connected in the gate.
 
-The gate walks the session's list of live orders. Each step is a
-transaction of type 0x61 from the internal class that names one order by
-slot and generation. A step for an order that is live, has that generation,
-belongs to the session and is not cancel-pending is accepted exactly like a
-strategy cancel (the venue cancel carries tag 0). Any other step is logged
-with outcome 0x45 and changes nothing. A step is granted only with an
-egress credit already reserved for its venue, so it never meets venue busy,
-and it is sent whatever the venue's link state. An order whose venue has no
-credit free is skipped, and the walk goes on with the next order.
-The walk repeats passes over the list until a pass finds no order left that
-is live, eligible and not cancel-pending. An order whose cancel was refused
-by a cancel reject is eligible again. ``MASS_CANCEL_STATUS.busy`` is high
-from the request (or the disconnect's sequence point) until the walk ends.
+.. list-table::
+   :header-rows: 1
+   :widths: 22 34 44
 
-Mass cancel and cancel-on-disconnect are specified here but not built yet.
+   * - Request
+     - Raised by
+     - Orders covered
+   * - Disconnect of session *p*
+     - ``strategy_link_up[p]`` falls
+     - Live orders of session *p* whose account has ``cancel_on_disconnect``
+       set (see `Walks`_)
+   * - Session
+     - ``MASS_CANCEL``, account filter clear
+     - Live orders of the session
+   * - Session and account
+     - ``MASS_CANCEL``, account filter set
+     - Live orders of the session and the account
+   * - Account
+     - ``MASS_CANCEL``, account filter and ``all_sessions`` set
+     - Live orders of the account, one request for each of the eight
+       sessions
+
+A request covers only orders that are live at its sequence point. Both a
+``strategy_link_up`` change and a ``MASS_CANCEL`` write in cycle *c* have
+*k* = -19, so the request covers the orders left live by the transactions
+sequenced in cycle *c* - 20 or earlier. Orders created later are never
+covered, also when a disconnected session comes back and trades while its
+walk runs. Only a change from high to low after reset raises a disconnect
+request, apart from a cancel reject (see `Walks`_). A ``MASS_CANCEL`` write
+with ``all_sessions`` set and the account filter clear is refused.
+
+Walks
+~~~~~
+
+The gate keeps the live orders of each session in a list, newest first. An
+accepted new order enters at the head, and an order that ends is taken out by
+linking its neighbours. The order taken out keeps its own link, so a walk
+that stands on it can still step to the next older order.
+
+Each request keeps a boundary, the newest covered order of its session that
+is still live. The boundary is loaded with the list head in cycle *c* + 6,
+when every transaction older than the sequence point has updated the list and
+no younger one has. When the boundary order ends, the boundary moves to the
+next older order. A walk starts in cycle *c* + 7 at the earliest, and it
+never visits an order newer than its boundary.
+
+A walk is one pass over the list. It starts at the boundary, follows the
+links to the end of the list, and takes only the venues of the request's
+venue set, which holds every venue for a new request. Each order visited is
+handled as follows.
+
+- It is passed over without a step when it is outside the account filter or
+  its venue is not in the venue set. For a disconnect it is also passed over
+  in the first cycle in which it waits while its account has
+  ``cancel_on_disconnect`` clear in the bank that a step sequenced in the
+  next cycle would use. A step of a disconnect therefore always has the bit
+  set in its own bank.
+- Otherwise a step is requested for it. The request waits while the venue's
+  credit is short (see `Steps`_). The order is skipped, and its venue added
+  to the walk's retry set, in the first cycle in which the venue has no free
+  credit (*F* = 0) or in its 24th cycle of short credit.
+
+The walk ends when it has left the last order of the list and every step it
+was granted has passed stage 22. With an empty retry set the request is then
+finished. Otherwise the request waits again in its place with the retry set
+as its venue set, and it can be walked again once one of those venues can
+take a step (min(*F*, 4) - *A* >= 1). Other requests are walked meanwhile, so
+a venue that frees no credit delays only the requests with orders on it.
+
+Every order of a walk is left within a bounded time. Its list read is taken
+within 32 cycles, it waits for at most 24 cycles of short credit, and a step
+that may be requested is granted within the report and step runs of
+`Sequencing`_. A walk therefore always ends, and the round robin reaches
+every waiting request that can be walked.
+
+Orders end while a walk runs. The walk keeps the link it is about to follow
+up to date, as every request keeps its boundary: when the order that the link
+names is taken out of the list, the link moves on to that order's next older
+order. A walk therefore never follows the link of a freed slot. Every read of
+the list also returns the generation that the list holds for the slot read,
+which always equals the generation the walk followed.
+
+A walk does not retry a cancel that the venue rejects. After a host command
+the order stays live, and the host can write ``MASS_CANCEL`` again. A cancel
+reject applied in stage 22 in cycle *x* to an order of session *p* while
+``strategy_link_up[p]`` is low raises a disconnect request of session *p* in
+cycle *x*, exactly as a fall of the link would, so the order is cancelled
+again while its session stays disconnected.
+
+When a request has finished, every covered order has ended, was
+cancel-pending at the sequence point, or has had a cancel accepted (a
+strategy cancel or a step) after the sequence point. A walk visits each order
+at most once. For a disconnect the property holds for the accounts whose
+``cancel_on_disconnect`` bit, in the active bank, stayed set from the
+sequence point to the end of the last walk. An order of an account whose bit
+a commit changed in that time may be passed over.
+
+List reads share the link memory's read port with the list updates that
+remove an order. A read is taken in any cycle in which the transaction in
+stage 22 removes no order. Through the forwarding of the list pipeline it
+sees every update presented in an earlier cycle, and it does not see an
+insert presented in its own cycle. A read that has not been taken in the 8
+cycles since it was first presented makes the unit hold arbitration in the
+next cycle (see `Sequencing`_). Only reports remove orders, so stage 22 is
+free of removes 23 cycles later, and every read is taken within 32 cycles of
+being presented. A read causes at most one held cycle.
+
+Steps
+~~~~~
+
+A step is a transaction of type 0x61 from source 16 that names one order by
+slot and generation, with the session of its walk. It is decided like a
+strategy cancel of that order.
+
+- It is accepted when the slot holds a live order with that generation, of
+  that session, that is not cancel-pending. The order becomes
+  cancel-pending, one egress credit of its venue is taken, and a venue cancel
+  record with tag 0 is sent.
+- Otherwise it is logged with outcome 0x45 and changes nothing.
+
+No other check applies. A step is never refused for kill, disconnect, gate
+closed, venue down, rate or fail-closed, takes no rate token and has no
+response record. It is sent whatever the venue's link state. A pending
+replace does not stop a step, and the order is then cancel-pending and
+replace-pending at once. A replace ack or replace reject then clears only
+replace-pending, and the order stays cancel-pending.
+
+Which orders get a step, and when, is the gate's choice within the rules of
+`Walks`_, as the order of arbitration is. The outcome and effects of each
+step follow from the serial machine at the step's own sequence point. A step
+never names an order younger than its request's sequence point, so the
+24-cycle rule of reports never concerns a step.
+
+A testbench therefore takes each step from its audit record (source 16,
+session, slot, generation, bank and sequence number) and lets the serial
+model decide its outcome and effects. It checks that every step of a
+disconnect names an order of an account with ``cancel_on_disconnect`` set in
+the step's bank, and, when busy falls, the end-of-request property of
+`Walks`_ for every request raised since busy rose.
+
+A step is granted only with a credit of its venue already reserved, so it
+never meets venue busy. Let *F* be the venue's free credits after the take of
+the transaction in stage 22, and *A* the number of strategy cancels naming
+the venue (type 0x02) and steps of the venue that are in stages 0 to 21. The
+step is requested only in cycles in which min(*F*, 4) - *A* >= 1. A new order
+or replace takes a credit only while more than 4 are free, and a cancel or
+step ahead takes at most one, so at least one credit is free when the step is
+decided. The reservation is counted in *A* for every later step until the
+step leaves stage 21. At D the step's credit request has kind ``CREDIT_STEP``,
+which never votes venue busy, and an accepted step takes its credit there
+like a cancel. A step logged with 0x45 takes none. Transactions ahead of the
+step are decided without regard to its reservation, and those behind it see
+its take as the take of the transaction ahead.
+
+The audit record of a step carries type 0x61, outcome 0 (accepted) or 0x45,
+source 16, the step's bank, and the slot and generation the step names.
+``COUNTER[9]`` counts every step, whatever its outcome. A step is not counted
+as a cancel.
+
+Several requests
+~~~~~~~~~~~~~~~~
+
+The unit runs one walk at a time. It has 16 request places, in the order
+disconnect of session 0, host request of session 0, disconnect of session 1,
+and so on up to the host request of session 7. A request waits in its place
+from cycle *c* + 1, also before its boundary is loaded. A request that waits
+keeps its boundary up to date, so it covers the orders it covered at its
+sequence point, less those that have ended.
+
+A request can be walked once its boundary is loaded, a request with a retry
+set only in a cycle in which one of its venues can take a step. When no walk
+runs, the next walk is the first place after the place last walked, in that
+order and round to the start, whose request can be walked. After reset the
+search starts at the disconnect of session 0.
+
+One host command is in progress at a time, from its write until every
+request it raised has finished. During that time ``MASS_CANCEL`` writes
+answer SLVERR and ``MASS_CANCEL_STATUS[1]`` reads 1. Disconnects are always
+taken.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Case
+     - Outcome
+   * - All eight links fall in one cycle
+     - Eight disconnect requests with one sequence point, walked one after
+       another. Each covers its own session's orders at that point.
+   * - Host command during a disconnect walk of the same session
+     - Taken as a second request of the session with its own sequence point,
+       walked right after the disconnect. An order that the disconnect walk
+       cancelled gets a second step, logged with 0x45 while the order is
+       cancel-pending.
+   * - Second disconnect of a session whose disconnect request waits or is
+       being walked
+     - The request takes the new sequence point and boundary, which covers
+       every order of the first that is still live, and every venue as its
+       venue set. A running walk goes on to the end of the list, and the
+       request then waits for one more walk from the new boundary. Each
+       disconnect adds at most one walk.
+   * - Link comes back up during its walk
+     - The walk goes on. Orders created after the reconnect are newer than
+       the boundary and are not visited.
+   * - A venue holds TREADY low and its FIFO is full
+     - Its orders are skipped, and the walk goes on with the other venues.
+       The request then waits with that venue as its retry set, other
+       requests are walked meanwhile, and busy stays high until the venue
+       can take a step and the request has been walked again.
+   * - An order's slot is freed and taken by a new order during the walk
+     - The walk's link moved on when the order ended, so the new order is
+       never visited. It is newer than the boundary.
+   * - ``MASS_CANCEL`` write while a host command is in progress
+     - SLVERR, nothing changes.
+   * - Reset during a walk
+     - Requests, walks and steps in flight are cleared. No order is live
+       after reset, so nothing is left to cancel. No done interrupt is
+       raised.
+
+Outside reset, a request is never dropped. It is walked again only for the
+venues of its retry set or after a second disconnect has merged with it, and
+a host command can only start after the previous one has finished.
+
+``MASS_CANCEL_STATUS.busy`` (also ``STATUS[5]``) is high from cycle *c* + 1,
+after a disconnect or an accepted ``MASS_CANCEL`` write in cycle *c*, through
+cycle *e*, in which the last walk ends with no request waiting (a request
+still in its first six cycles waits). It is low
+from cycle *e* + 1, and ``IRQ_STATUS[2]`` (mass cancel done) is set in that
+cycle. This holds for every request, also one that covers no order.
+
+Steps meeting other transactions
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Steps resolve with other transactions on the same order in sequence order,
+back to back at one per cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Sequence
+     - Result
+   * - Step, then a strategy cancel of the order in the next cycle
+     - Step accepted. The cancel is rejected as cancel pending (10).
+   * - Strategy cancel, then a step of the order in the next cycle
+     - Cancel accepted. The step is logged with 0x45.
+   * - Fill that ends the order, then its step in the next cycle
+     - The step finds no live order and is logged with 0x45. It takes no
+       credit and sends nothing.
+   * - Step, then a fill that ends the order in the next cycle
+     - Step accepted and its cancel sent. The fill ends the order, and a later
+       canceled report for the handle is discarded (0x40).
+   * - Replace pending when the step arrives
+     - Step accepted. The order keeps its extra reserve until the replace ack
+       or reject, or until it ends. The ack or reject leaves it
+       cancel-pending.
+   * - Step, then a replace of the order in the next cycle
+     - Replace rejected as cancel pending (10).
+   * - Cancel reject of an order a walk has cancelled
+     - Cancel-pending clears and the order stays live. If its session's link
+       is low, a disconnect request of the session is raised in the cycle
+       the reject is applied.
 
 Checks and reasons
 ------------------
@@ -804,7 +1075,12 @@ value is present.
      - Kill bit set or cleared, checked at the decision
    * - ``strategy_link_up`` change
      - -19
-     - Disconnect or reconnect of the session
+     - Disconnect or reconnect of the session. A fall raises a mass-cancel
+       request
+   * - ``MASS_CANCEL`` write
+     - -19
+     - Mass-cancel request, covering the orders left live by the
+       transactions sequenced before the point
    * - ``venue_link_up`` change
      - -19
      - Venue down or up
@@ -919,7 +1195,9 @@ step, and zero otherwise.
 The ring holds ``2^RING_SIZE_LOG2`` records at ``RING_BASE`` (4 KiB aligned).
 Record *i* of the ring is written at ``RING_BASE`` + (*i* mod size) x 32, two
 records to a 64-byte beat, in bursts that never cross a 4 KiB boundary or the
-end of the ring. ``RING_PRODUCER`` counts records whose write has been
+end of the ring. A record at an even index waits at most 4 cycles for the next
+record to share its beat, and is otherwise written alone with WSTRB set for its
+own 32 bytes. ``RING_PRODUCER`` counts records whose write has been
 acknowledged. ``RING_CONSUMER`` is written by the host. Both are 32-bit and
 wrap. ``RING_BASE``, ``RING_SIZE_LOG2`` and ``RING_LOW_WATER`` have no
 sequence point: the host sets them while no transaction is in flight (after
@@ -1077,7 +1355,8 @@ The AXI4-Lite port has 32-bit registers on a 12-bit byte address. It
 accepts AW and W together, one write and one read at a time. A read and a
 write of the same register in the same cycle return the value before the
 write. Unmapped addresses answer SLVERR. 64-bit values are read low word
-first; reading the low word latches the high word.
+first; reading the low word latches the high word. A command write that the
+table below refuses also answers SLVERR, and it changes nothing.
 
 .. list-table::
    :header-rows: 1
@@ -1112,7 +1391,8 @@ first; reading the low word latches the high word.
    * - 0x014
      - ``COMMIT``
      - WO
-     - [0] write 1 to request a commit
+     - [0] write 1 to request a commit. Up to three requests wait to be
+       taken, and a fourth write of 1 while three wait is refused.
    * - 0x018, 0x01C
      - ``COMMIT_SEQ``
      - RO
@@ -1121,7 +1401,8 @@ first; reading the low word latches the high word.
      - ``KILL``
      - WO
      - [11:0] index, [13:12] level (0 global, 1 firm, 2 group, 3 account),
-       [16] 1 set, 0 clear
+       [16] 1 set, 0 clear. A firm index above 255 or a group index above
+       1,023 is refused.
    * - 0x024
      - ``ARB_REPORT_RUN``
      - RW
@@ -1130,6 +1411,10 @@ first; reading the low word latches the high word.
      - ``LINK_STATUS``
      - RO
      - [7:0] strategy links, [15:8] venue links
+   * - 0x02C
+     - ``ARB_STEP_RUN``
+     - RW
+     - [7:0] mass-cancel step grants before a waiting strategy record (8)
    * - 0x030, 0x034
      - ``RING_BASE``
      - RW
@@ -1170,8 +1455,11 @@ first; reading the low word latches the high word.
    * - 0x058
      - ``MASS_CANCEL``
      - WO
-     - [2:0] session, [8] account filter, [27:16] account; a write starts
-       the walk
+     - [2:0] session, [8] account filter, [9] all sessions, [27:16]
+       account; a write starts the walk. Bit 9 walks the account's orders
+       on every session and is valid only with bit 8 set. The write is
+       refused when bit 9 is set without bit 8, or while the walker cannot
+       take a new request.
    * - 0x05C
      - ``MASS_CANCEL_STATUS``
      - RO
@@ -1227,12 +1515,73 @@ first; reading the low word latches the high word.
    * - 0x100 + 8*n*
      - ``COUNTER[n]``
      - RO
-     - 64-bit counters, *n* = 0 sequenced transactions, 1 new orders
-       accepted, 2 replaces accepted, 3 cancels accepted, 4 strategy
-       records rejected, 5 reports applied, 6 reports discarded, 7
-       overfills, 8 venue busy, 9 mass-cancel steps, 10 cycle count
+     - 64-bit counter *n* = 0 to 10 (0), low word at 0x100 + 8*n*. Read the
+       low word first, because that read latches the high word, so the two
+       words of a read never straddle a carry.
+   * - 0x158
+     - ``COUNTER_CLEAR``
+     - WO
+     - [9:0] write 1 to bit *n* to clear ``COUNTER[n]``. The cycle count
+       cannot be cleared.
 
-The counters are specified here but not built yet.
+Counters
+~~~~~~~~
+
+Counters 0 to 9 count sequenced transactions by the source, type and
+outcome fields of their audit records, so they agree with the ring. A
+strategy record is a transaction from source 0 to 7, and a report is one from
+source 8 to 15.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 24 68
+
+   * - *n*
+     - Counter
+     - Counts
+   * - 0
+     - Sequenced transactions
+     - Every transaction, also one whose audit record is dropped
+   * - 1
+     - New orders accepted
+     - Strategy records of type 0x01 with outcome 0
+   * - 2
+     - Replaces accepted
+     - Strategy records of type 0x03 with outcome 0
+   * - 3
+     - Cancels accepted
+     - Strategy records of type 0x02 with outcome 0. Mass-cancel steps are
+       counted in counter 9 only
+   * - 4
+     - Strategy records rejected
+     - Strategy records with a non-zero reason, malformed ones included
+   * - 5
+     - Reports applied
+     - Reports with outcome 0 or 0x44
+   * - 6
+     - Reports discarded
+     - Reports with any other outcome (1 or 0x40 to 0x43)
+   * - 7
+     - Overfills
+     - Reports with outcome 0x44, which counter 5 counts as well
+   * - 8
+     - Venue busy
+     - Strategy records rejected with reason 27, which counter 4 counts as
+       well
+   * - 9
+     - Mass-cancel steps
+     - Transactions from source 16 (type 0x61), accepted or logged with
+       outcome 0x45
+   * - 10
+     - Cycle count
+     - The cycle count of the cycle in which the low word's read is
+       accepted
+
+A transaction sequenced in cycle *s* is counted for every read accepted in
+cycle *s* + 24 or later. A clear in cycle *c* (the AW and W handshake)
+removes exactly what a read accepted in cycle *c* would see, so a
+transaction sequenced in cycle *c* - 23 or later is counted after the clear.
+A clear does not change a high word that is already latched.
 
 Where requests meet
 -------------------

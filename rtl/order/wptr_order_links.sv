@@ -1,4 +1,4 @@
-// Doubly linked list of live orders for each session, kept for the mass-cancel walker.
+// Doubly linked list of live orders for each session, read by the mass-cancel walker.
 module wptr_order_links
   import wptr_pkg::*;
   import wptr_order_links_pkg::*;
@@ -6,7 +6,11 @@ module wptr_order_links
     input  logic                               clk,
     input  logic                               rst_n,
     input  links_op_t                          order_links_op_l0,
+    input  walker_read_t                       walker_links_read_l0,
+    output logic                               links_walker_read_ready,
     output links_result_t                      links_walker_result_l4,
+    output links_remove_t                      links_walker_remove_l4,
+    output links_heads_t                       links_walker_head,
     output links_count_t  [STRATEGY_PORTS-1:0] links_csr_session_count
 );
 
@@ -19,89 +23,110 @@ module wptr_order_links
 
   typedef struct packed {
     slot_t      address;
-    next_link_t link;
+    next_word_t word;
   } next_write_t;
 
   typedef struct packed {
-    slot_t address;
-    slot_t prev;
+    slot_t      address;
+    prev_word_t word;
   } prev_write_t;
 
   // OPERATION PIPELINE
+  // A walker read uses the next memory only in cycles without a remove.
   links_op_t links_op_l1;
   links_op_t links_op_l2;
   links_op_t links_op_l3;
+  walker_read_t walker_read_l1;
+  walker_read_t walker_read_l2;
+  walker_read_t walker_read_l3;
+  logic remove_l0;
+
+  assign remove_l0 = order_links_op_l0.valid && order_links_op_l0.kind == LINKS_REMOVE;
+  assign links_walker_read_ready = !remove_l0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       links_op_l1 <= '0;
       links_op_l2 <= '0;
       links_op_l3 <= '0;
+      walker_read_l1 <= '0;
+      walker_read_l2 <= '0;
+      walker_read_l3 <= '0;
     end else begin
       links_op_l1 <= order_links_op_l0;
       links_op_l2 <= links_op_l1;
       links_op_l3 <= links_op_l2;
+      walker_read_l1.valid <= walker_links_read_l0.valid && !remove_l0;
+      walker_read_l1.slot <= walker_links_read_l0.slot;
+      walker_read_l2 <= walker_read_l1;
+      walker_read_l3 <= walker_read_l2;
     end
   end
 
   // LINK RAMS
+  logic remove_l1;
   logic next_read_enable_l1;
-  logic prev_read_enable_l1;
-  next_link_t next_read_l3;
-  slot_t prev_read_l3;
+  slot_t next_read_address_l1;
+  next_word_t next_read_l3;
+  prev_word_t prev_read_l3;
 
   logic [FORWARD_DEPTH-1:0] next_write_valid_q;  // index 0 is stage l4
   next_write_t next_write_q[FORWARD_DEPTH];
   logic [FORWARD_DEPTH-1:0] prev_write_valid_q;
   prev_write_t prev_write_q[FORWARD_DEPTH];
 
-  assign next_read_enable_l1 = links_op_l1.valid &&
-      (links_op_l1.kind == LINKS_REMOVE || links_op_l1.kind == LINKS_READ_NEXT);
-  assign prev_read_enable_l1 = links_op_l1.valid && links_op_l1.kind == LINKS_REMOVE;
+  assign remove_l1 = links_op_l1.valid && links_op_l1.kind == LINKS_REMOVE;
+  assign next_read_enable_l1 = remove_l1 || walker_read_l1.valid;
+  assign next_read_address_l1 = remove_l1 ? links_op_l1.slot : walker_read_l1.slot;
 
   wptr_ram_1r1w #(
       .DEPTH(ORDER_SLOTS),
-      .WIDTH($bits(next_link_t)),
+      .WIDTH($bits(next_word_t)),
       .READ_LATENCY(READ_LATENCY)
   ) u_next_ram (
       .clk(clk),
       .read_enable(next_read_enable_l1),
-      .read_address(links_op_l1.slot),
+      .read_address(next_read_address_l1),
       .read_data(next_read_l3),
       .write_enable(next_write_valid_q[0]),
       .write_address(next_write_q[0].address),
-      .write_data(next_write_q[0].link)
+      .write_data(next_write_q[0].word)
   );
 
   wptr_ram_1r1w #(
       .DEPTH(ORDER_SLOTS),
-      .WIDTH(SLOT_W),
+      .WIDTH($bits(prev_word_t)),
       .READ_LATENCY(READ_LATENCY)
   ) u_prev_ram (
       .clk(clk),
-      .read_enable(prev_read_enable_l1),
+      .read_enable(remove_l1),
       .read_address(links_op_l1.slot),
       .read_data(prev_read_l3),
       .write_enable(prev_write_valid_q[0]),
       .write_address(prev_write_q[0].address),
-      .write_data(prev_write_q[0].prev)
+      .write_data(prev_write_q[0].word)
   );
 
   // FORWARDING
   // A read in l1 misses the writes of the three operations directly ahead,
   // so those are taken from the write history, the youngest winning.
-  next_link_t next_link_l3;
-  slot_t prev_link_l3;
+  logic remove_l3;
+  slot_t read_slot_l3;
+  next_word_t next_word_l3;
+  prev_word_t prev_word_l3;
+
+  assign remove_l3 = links_op_l3.valid && links_op_l3.kind == LINKS_REMOVE;
+  assign read_slot_l3 = remove_l3 ? links_op_l3.slot : walker_read_l3.slot;
 
   always_comb begin
-    next_link_l3 = next_read_l3;
-    prev_link_l3 = prev_read_l3;
+    next_word_l3 = next_read_l3;
+    prev_word_l3 = prev_read_l3;
     for (int age = FORWARD_DEPTH - 1; age >= 0; age--) begin
-      if (next_write_valid_q[age] && next_write_q[age].address == links_op_l3.slot) begin
-        next_link_l3 = next_write_q[age].link;
+      if (next_write_valid_q[age] && next_write_q[age].address == read_slot_l3) begin
+        next_word_l3 = next_write_q[age].word;
       end
       if (prev_write_valid_q[age] && prev_write_q[age].address == links_op_l3.slot) begin
-        prev_link_l3 = prev_write_q[age].prev;
+        prev_word_l3 = prev_write_q[age].word;
       end
     end
   end
@@ -120,7 +145,6 @@ module wptr_order_links
   next_link_t head_new_l3;
   logic count_up_l3;
   logic count_down_l3;
-  links_result_t result_l3;
 
   assign head_l3 = head_q[links_op_l3.session];
   assign remove_head_l3 = !head_l3.list_end && head_l3.slot == links_op_l3.slot;
@@ -128,18 +152,20 @@ module wptr_order_links
   always_comb begin
     next_write_l3 = 1'b0;
     next_write_data_l3.address = links_op_l3.slot;
-    next_write_data_l3.link = head_l3;
+    next_write_data_l3.word.own_generation = links_op_l3.generation;
+    next_write_data_l3.word.link = head_l3;
     prev_write_l3 = 1'b0;
     prev_write_data_l3.address = head_l3.slot;
-    prev_write_data_l3.prev = links_op_l3.slot;
+    prev_write_data_l3.word.slot = links_op_l3.slot;
+    prev_write_data_l3.word.generation = links_op_l3.generation;
     head_write_l3 = 1'b0;
     head_new_l3.list_end = 1'b0;
     head_new_l3.slot = links_op_l3.slot;
     head_new_l3.generation = links_op_l3.generation;
+    head_new_l3.venue = links_op_l3.venue;
+    head_new_l3.account = links_op_l3.account;
     count_up_l3 = 1'b0;
     count_down_l3 = 1'b0;
-    result_l3.valid = 1'b0;
-    result_l3.link = head_l3;
 
     if (links_op_l3.valid) begin
       case (links_op_l3.kind)
@@ -150,32 +176,21 @@ module wptr_order_links
           count_up_l3   = 1'b1;
         end
 
-        // The removed node keeps its own links so that a walker on it can step off.
-        LINKS_REMOVE: begin
+        // The removed node keeps its own words so that a walker on it can step off.
+        default: begin
           count_down_l3 = 1'b1;
           if (remove_head_l3) begin
             head_write_l3 = 1'b1;
-            head_new_l3   = next_link_l3;
+            head_new_l3   = next_word_l3.link;
           end else begin
             next_write_l3 = 1'b1;
-            next_write_data_l3.address = prev_link_l3;
-            next_write_data_l3.link = next_link_l3;
-            prev_write_l3 = !next_link_l3.list_end;
-            prev_write_data_l3.address = next_link_l3.slot;
-            prev_write_data_l3.prev = prev_link_l3;
+            next_write_data_l3.address = prev_word_l3.slot;
+            next_write_data_l3.word.own_generation = prev_word_l3.generation;
+            next_write_data_l3.word.link = next_word_l3.link;
+            prev_write_l3 = !next_word_l3.link.list_end;
+            prev_write_data_l3.address = next_word_l3.link.slot;
+            prev_write_data_l3.word = prev_word_l3;
           end
-        end
-
-        LINKS_READ_HEAD: begin
-          result_l3.valid = 1'b1;
-        end
-
-        LINKS_READ_NEXT: begin
-          result_l3.valid = 1'b1;
-          result_l3.link  = next_link_l3;
-        end
-
-        default: begin
         end
       endcase
     end
@@ -185,7 +200,7 @@ module wptr_order_links
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int session = 0; session < STRATEGY_PORTS; session++) begin
-        head_q[session]  <= '{list_end: 1'b1, slot: '0, generation: '0};
+        head_q[session]  <= '{list_end: 1'b1, default: '0};
         count_q[session] <= '0;
       end
     end else begin
@@ -200,8 +215,9 @@ module wptr_order_links
     end
   end
 
-  for (genvar session = 0; session < STRATEGY_PORTS; session++) begin : g_count
+  for (genvar session = 0; session < STRATEGY_PORTS; session++) begin : g_session
     assign links_csr_session_count[session] = count_q[session];
+    assign links_walker_head[session] = head_q[session];
   end
 
   // WRITE HISTORY
@@ -232,12 +248,26 @@ module wptr_order_links
     end
   end
 
-  // RESULT
+  // RESULTS
+  links_result_t result_l3;
+  links_remove_t remove_notice_l3;
+
+  assign result_l3.valid = walker_read_l3.valid;
+  assign result_l3.word = next_word_l3;
+
+  assign remove_notice_l3.valid = remove_l3;
+  assign remove_notice_l3.session = links_op_l3.session;
+  assign remove_notice_l3.slot = links_op_l3.slot;
+  assign remove_notice_l3.generation = next_word_l3.own_generation;
+  assign remove_notice_l3.link = next_word_l3.link;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       links_walker_result_l4 <= '0;
+      links_walker_remove_l4 <= '0;
     end else begin
       links_walker_result_l4 <= result_l3;
+      links_walker_remove_l4 <= remove_notice_l3;
     end
   end
 

@@ -16,19 +16,53 @@ module wptr_order_links_tb;
   typedef struct packed {
     slot_t       slot;
     generation_t generation;
+    venue_t      venue;
+    account_t    account;
   } node_t;
 
+  typedef enum int {
+    EXPECT_RESULT,
+    EXPECT_HEAD,
+    EXPECT_REMOVE
+  } expect_kind_e;
+
   typedef struct packed {
-    longint     due;
-    next_link_t link;
-    int         walker;  // -1 when no walker waits for it
+    longint       due;
+    expect_kind_e kind;
+    int           session;
+    slot_t        slot;        // removed slot
+    generation_t  generation;  // own generation of the slot read or removed
+    next_link_t   link;
+    int           walker;      // -1 when no walker waits for it
   } expect_t;
+
+  // Stimulus of one cycle: a list operation, or a head or next read
+  typedef enum logic [1:0] {
+    STIM_INSERT,
+    STIM_REMOVE,
+    STIM_READ_HEAD,
+    STIM_READ_NEXT
+  } stim_kind_e;
+
+  typedef struct packed {
+    logic        valid;
+    stim_kind_e  kind;
+    session_t    session;
+    slot_t       slot;
+    generation_t generation;
+    venue_t      venue;
+    account_t    account;
+  } stim_t;
 
   // DUT
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   links_op_t op;
+  walker_read_t walker_read;
+  logic read_ready;
   links_result_t result;
+  links_remove_t remove_notice;
+  links_heads_t heads;
   counts_t count;
 
   always #5 clk = !clk;
@@ -37,7 +71,11 @@ module wptr_order_links_tb;
       .clk(clk),
       .rst_n(rst_n),
       .order_links_op_l0(op),
+      .walker_links_read_l0(walker_read),
+      .links_walker_read_ready(read_ready),
       .links_walker_result_l4(result),
+      .links_walker_remove_l4(remove_notice),
+      .links_walker_head(heads),
       .links_csr_session_count(count)
   );
 
@@ -75,6 +113,8 @@ module wptr_order_links_tb;
     end else begin
       link.slot = lists[session][index].slot;
       link.generation = lists[session][index].generation;
+      link.venue = lists[session][index].venue;
+      link.account = lists[session][index].account;
     end
     return link;
   endfunction
@@ -117,6 +157,8 @@ module wptr_order_links_tb;
   int walks;
   int live_walk_steps;
   int resets;
+  int paired_reads;
+  int refused_reads;
   slot_t hot[HOT_SLOTS];
   slot_t recent[$];  // nodes next to the last insert or remove
   int last_session;
@@ -131,7 +173,8 @@ module wptr_order_links_tb;
 
   function automatic bit link_matches(input next_link_t seen, input next_link_t want);
     if (want.list_end) return seen.list_end;
-    return !seen.list_end && seen.slot == want.slot && seen.generation == want.generation;
+    return !seen.list_end && seen.slot == want.slot && seen.generation == want.generation &&
+        seen.venue == want.venue && seen.account == want.account;
   endfunction
 
   function automatic string link_text(input next_link_t link);
@@ -167,7 +210,7 @@ module wptr_order_links_tb;
       walker_finish(session);
       return;
     end
-    walker_seen[session].push_back({link.slot, link.generation});
+    walker_seen[session].push_back({link.slot, link.generation, link.venue, link.account});
     walker_at[session] = link.slot;
     walker_steps[session]++;
     if (walker_full[session] && walker_steps[session] > lists[session].size()) begin
@@ -183,18 +226,53 @@ module wptr_order_links_tb;
   // OUTPUT CHECKS
   function automatic void check_outputs();
     counts_t want_counts;
+    bit want_result = 1'b0;
+    bit want_remove = 1'b0;
 
-    if (expected.size() != 0 && expected[0].due == tick_count) begin
+    while (expected.size() != 0 && expected[0].due == tick_count) begin
       expect_t entry = expected.pop_front();
-      if (!result.valid) $fatal(1, "tick %0d: read result missing", tick_count);
-      if (!link_matches(result.link, entry.link)) begin
-        $fatal(1, "tick %0d: read result %s, model %s", tick_count, link_text(result.link),
-               link_text(entry.link));
-      end
-      checks++;
-      if (entry.walker >= 0) walker_advance(entry.walker, result.link);
-    end else if (result.valid) begin
-      $fatal(1, "tick %0d: result without a read", tick_count);
+      case (entry.kind)
+        EXPECT_RESULT: begin
+          want_result = 1'b1;
+          if (!result.valid) $fatal(1, "tick %0d: read result missing", tick_count);
+          if (result.word.own_generation != entry.generation) begin
+            $fatal(1, "tick %0d: own generation %0d, model %0d", tick_count,
+                   result.word.own_generation, entry.generation);
+          end
+          if (!link_matches(result.word.link, entry.link)) begin
+            $fatal(1, "tick %0d: read result %s, model %s", tick_count, link_text(result.word.link
+                   ), link_text(entry.link));
+          end
+          checks++;
+          if (entry.walker >= 0) walker_advance(entry.walker, result.word.link);
+        end
+
+        EXPECT_HEAD: begin
+          if (!link_matches(heads[entry.session], entry.link)) begin
+            $fatal(1, "tick %0d: session %0d head %s, model %s", tick_count, entry.session,
+                   link_text(heads[entry.session]), link_text(entry.link));
+          end
+          checks++;
+          if (entry.walker >= 0) walker_advance(entry.walker, heads[entry.session]);
+        end
+
+        default: begin
+          want_remove = 1'b1;
+          if (!remove_notice.valid || int'(remove_notice.session) != entry.session ||
+              remove_notice.slot != entry.slot || remove_notice.generation != entry.generation ||
+              !link_matches(
+                  remove_notice.link, entry.link
+              )) begin
+            $fatal(1, "tick %0d: remove notice %p, model slot %0d generation %0d next %s",
+                   tick_count, remove_notice, entry.slot, entry.generation, link_text(entry.link));
+          end
+          checks++;
+        end
+      endcase
+    end
+    if (!want_result && result.valid) $fatal(1, "tick %0d: result without a read", tick_count);
+    if (!want_remove && remove_notice.valid) begin
+      $fatal(1, "tick %0d: remove notice without a remove", tick_count);
     end
 
     if (tick_count - COUNT_DELAY < history_floor) begin
@@ -207,82 +285,174 @@ module wptr_order_links_tb;
     end
   endfunction
 
-  // ONE OPERATION A CYCLE
-  // The operation is driven at the falling edge, and its result is checked
-  // at the falling edge four cycles later.
-  task automatic issue(input links_op_t next_op, input int walker = -1);
+  // ONE CYCLE
+  // The stimulus is driven at the falling edge, and its result is checked at
+  // the falling edge four cycles later. A read beside an insert does not see
+  // the insert, and a read beside a remove is refused.
+  bit pair_read;
+  slot_t pair_slot;
+  generation_t word_generation[slot_t];
+
+  function automatic links_op_t noise_op();
+    logic [127:0] noise;
+    links_op_t next_op;
+    noise = {$urandom, $urandom, $urandom, $urandom};
+    next_op = noise[$bits(links_op_t)-1:0];
+    next_op.valid = 1'b0;
+    return next_op;
+  endfunction
+
+  function automatic walker_read_t noise_read();
+    walker_read_t read;
+    read.valid = 1'b0;
+    read.slot  = slot_t'($urandom);
+    return read;
+  endfunction
+
+  function automatic void expect_read(input slot_t slot, input int walker);
     expect_t entry;
+    entry = '0;
+    entry.due = tick_count + longint'(LINKS_RESULT_LATENCY);
+    entry.kind = EXPECT_RESULT;
+    entry.link = model_next(slot);
+    entry.generation = word_generation[slot];
+    entry.walker = walker;
+    expected.push_back(entry);
+    reads++;
+  endfunction
+
+  // The cycle's work sits in one always block, and issue() only hands it
+  // the stimulus, so the many callers of issue() stay small.
+  stim_t pending_stim;
+  int pending_walker;
+  bit pending_valid;
+  bit driving;
+
+  always begin
     @(negedge clk);
+    if (driving) begin
+      stim_t stim;
+      int walker;
+      bit is_remove;
+      stim = pending_valid ? pending_stim : '0;
+      walker = pending_valid ? pending_walker : -1;
+      pending_valid = 1'b0;
+      is_remove = drive(stim, walker);
+      #1;
+      if (read_ready !== !is_remove) $fatal(1, "tick %0d: read ready %b", tick_count, read_ready);
+    end
+  end
+
+  task automatic issue(input stim_t stim, input int walker = -1);
+    pending_stim   = stim;
+    pending_walker = walker;
+    pending_valid  = 1'b1;
+    @(posedge clk);
+  endtask
+
+  function automatic bit drive(input stim_t stim, input int walker);
+    expect_t entry;
+    bit is_remove;
     tick_count++;
     check_outputs();
-    op = next_op;
+    op = noise_op();
+    walker_read = noise_read();
+    is_remove = stim.valid && stim.kind == STIM_REMOVE;
 
-    if (next_op.valid) begin
-      case (next_op.kind)
-        LINKS_INSERT: begin
-          if (owner.exists(next_op.slot))
-            $fatal(1, "stimulus: slot %0d inserted twice", next_op.slot);
-          lists[next_op.session].push_front({next_op.slot, next_op.generation});
-          owner[next_op.slot] = int'(next_op.session);
-          frozen_next.delete(next_op.slot);
-          if (!inserted.exists(next_op.slot)) inserted_slots.push_back(next_op.slot);
-          inserted[next_op.slot] = 1'b1;
+    if (pair_read || (stim.valid && stim.kind == STIM_READ_NEXT)) begin
+      walker_read.valid = 1'b1;
+      walker_read.slot  = pair_read ? pair_slot : stim.slot;
+      if (is_remove) begin
+        refused_reads++;
+      end else begin
+        expect_read(walker_read.slot, pair_read ? -1 : walker);
+        if (pair_read) paired_reads++;
+      end
+    end
+    pair_read = 1'b0;
+
+    if (stim.valid) begin
+      case (stim.kind)
+        STIM_INSERT: begin
+          if (owner.exists(stim.slot)) $fatal(1, "stimulus: slot %0d inserted twice", stim.slot);
+          op.valid = 1'b1;
+          op.kind = LINKS_INSERT;
+          op.session = stim.session;
+          op.slot = stim.slot;
+          op.generation = stim.generation;
+          op.venue = stim.venue;
+          op.account = stim.account;
+          lists[stim.session].push_front({stim.slot, stim.generation, stim.venue, stim.account});
+          owner[stim.slot] = int'(stim.session);
+          word_generation[stim.slot] = stim.generation;
+          frozen_next.delete(stim.slot);
+          if (!inserted.exists(stim.slot)) inserted_slots.push_back(stim.slot);
+          inserted[stim.slot] = 1'b1;
           inserts++;
         end
 
-        LINKS_REMOVE: begin
+        STIM_REMOVE: begin
           int index;
-          if (!owner.exists(next_op.slot) || owner[next_op.slot] != int'(next_op.session)) begin
-            $fatal(1, "stimulus: slot %0d not in session %0d", next_op.slot, next_op.session);
+          if (!owner.exists(stim.slot) || owner[stim.slot] != int'(stim.session)) begin
+            $fatal(1, "stimulus: slot %0d not in session %0d", stim.slot, stim.session);
           end
-          index = position_of(next_op.slot);
-          frozen_next[next_op.slot] = link_to(int'(next_op.session), index + 1);
-          lists[next_op.session].delete(index);
-          owner.delete(next_op.slot);
+          op.valid = 1'b1;
+          op.kind = LINKS_REMOVE;
+          op.session = stim.session;
+          op.slot = stim.slot;
+          index = position_of(stim.slot);
+          frozen_next[stim.slot] = link_to(int'(stim.session), index + 1);
+          entry = '0;
+          entry.due = tick_count + longint'(LINKS_RESULT_LATENCY);
+          entry.kind = EXPECT_REMOVE;
+          entry.session = int'(stim.session);
+          entry.slot = stim.slot;
+          entry.generation = word_generation[stim.slot];
+          entry.link = frozen_next[stim.slot];
+          entry.walker = -1;
+          expected.push_back(entry);
+          lists[stim.session].delete(index);
+          owner.delete(stim.slot);
           removes++;
         end
 
-        LINKS_READ_HEAD: begin
+        STIM_READ_HEAD: begin
+          entry = '0;
           entry.due = tick_count + longint'(LINKS_RESULT_LATENCY);
-          entry.link = link_to(int'(next_op.session), 0);
+          entry.kind = EXPECT_HEAD;
+          entry.session = int'(stim.session);
+          entry.link = link_to(int'(stim.session), 0);
           entry.walker = walker;
           expected.push_back(entry);
           reads++;
         end
 
         default: begin
-          entry.due = tick_count + longint'(LINKS_RESULT_LATENCY);
-          entry.link = model_next(next_op.slot);
-          entry.walker = walker;
-          expected.push_back(entry);
-          reads++;
         end
       endcase
     end
 
     count_ring[3'(tick_count%8)] = model_counts();
-  endtask
-
-  // OPERATION BUILDERS
-  function automatic links_op_t idle_op();
-    logic [63:0] noise;
-    links_op_t next_op;
-    noise = {$urandom, $urandom};
-    next_op = noise[$bits(links_op_t)-1:0];
-    next_op.valid = 1'b0;
-    return next_op;
+    return is_remove;
   endfunction
 
-  function automatic links_op_t make_op(input links_kind_e kind, input int session,
-                                        input slot_t slot, input generation_t generation = '0);
-    links_op_t next_op;
-    next_op = idle_op();
-    next_op.valid = 1'b1;
-    next_op.kind = kind;
-    next_op.session = session_t'(session);
-    next_op.slot = slot;
-    if (kind == LINKS_INSERT) next_op.generation = generation;
-    return next_op;
+  // STIMULUS BUILDERS
+  function automatic stim_t idle_stim();
+    return '0;
+  endfunction
+
+  function automatic stim_t make_stim(input stim_kind_e kind, input int session, input slot_t slot,
+                                      input generation_t generation = '0);
+    stim_t stim;
+    stim = '0;
+    stim.valid = 1'b1;
+    stim.kind = kind;
+    stim.session = session_t'(session);
+    stim.slot = slot;
+    stim.generation = generation;
+    stim.venue = venue_t'($urandom);
+    stim.account = account_t'($urandom);
+    return stim;
   endfunction
 
   function automatic generation_t fresh_generation(input slot_t slot);
@@ -303,31 +473,31 @@ module wptr_order_links_tb;
   endfunction
 
   task automatic insert(input int session, input slot_t slot);
-    issue(make_op(LINKS_INSERT, session, slot, fresh_generation(slot)));
+    issue(make_stim(STIM_INSERT, session, slot, fresh_generation(slot)));
   endtask
 
   task automatic remove(input slot_t slot);
-    issue(make_op(LINKS_REMOVE, owner[slot], slot));
+    issue(make_stim(STIM_REMOVE, owner[slot], slot));
   endtask
 
   task automatic read_next(input slot_t slot);
-    issue(make_op(LINKS_READ_NEXT, 0, slot));
+    issue(make_stim(STIM_READ_NEXT, 0, slot));
   endtask
 
   task automatic idle(input int ticks);
-    repeat (ticks) issue(idle_op());
+    repeat (ticks) issue(idle_stim());
   endtask
 
   // FULL WALK
   // All sessions are walked at once with no list change in between, and the
   // free cycles carry reads of random slots.
-  function automatic links_op_t filler_op();
+  function automatic stim_t filler_op();
     if (inserted_slots.size() != 0 && $urandom_range(2, 0) != 0) begin
       return
-          make_op(LINKS_READ_NEXT, 0, inserted_slots[$urandom_range(inserted_slots.size()-1, 0)]);
+          make_stim(STIM_READ_NEXT, 0, inserted_slots[$urandom_range(inserted_slots.size()-1, 0)]);
     end
-    if ($urandom_range(1, 0) == 0) return make_op(LINKS_READ_HEAD, $urandom_range(7, 0), '0);
-    return idle_op();
+    if ($urandom_range(1, 0) == 0) return make_stim(STIM_READ_HEAD, $urandom_range(7, 0), '0);
+    return idle_stim();
   endfunction
 
   function automatic int ready_walker(input int start);
@@ -355,7 +525,7 @@ module wptr_order_links_tb;
 
   task automatic walker_step(input int session);
     walker_ready[session] = 1'b0;
-    issue(make_op(LINKS_READ_NEXT, 0, walker_at[session]), session);
+    issue(make_stim(STIM_READ_NEXT, 0, walker_at[session]), session);
     live_walk_steps += walker_full[session] ? 0 : 1;
   endtask
 
@@ -370,7 +540,7 @@ module wptr_order_links_tb;
       int session = ready_walker(next_session);
       if (next_session < STRATEGY_PORTS) begin
         walker_start(next_session, 1'b1);
-        issue(make_op(LINKS_READ_HEAD, next_session, '0), next_session);
+        issue(make_stim(STIM_READ_HEAD, next_session, '0), next_session);
         next_session++;
       end else if (session >= 0) begin
         walker_step(session);
@@ -382,14 +552,19 @@ module wptr_order_links_tb;
 
   // RESET IN TRAFFIC
   task automatic reset_in_traffic();
+    driving = 1'b0;
     @(negedge clk);
-    op = idle_op();
+    op = noise_op();
+    walker_read = noise_read();
     repeat ($urandom_range(4, 1)) #1;
     rst_n = 1'b0;
-    op = idle_op();
+    op = noise_op();
+    walker_read = noise_read();
     repeat ($urandom_range(5, 2)) @(posedge clk);
     #1;
-    if (result.valid || count != '0) $fatal(1, "outputs not cleared in reset");
+    if (result.valid || remove_notice.valid || count != '0) begin
+      $fatal(1, "outputs not cleared in reset");
+    end
     @(negedge clk);
     rst_n = 1'b1;
     model_clear();
@@ -401,6 +576,8 @@ module wptr_order_links_tb;
     end
     history_floor = tick_count + 1;
     resets++;
+    @(posedge clk);
+    driving = 1'b1;
   endtask
 
   // DIRECTED CASES
@@ -483,7 +660,7 @@ module wptr_order_links_tb;
     build_list(3, 3);
     stand = on_head ? case_nodes[0] : case_nodes[1];
     want  = link_to(3, position_of(stand) + 1);
-    issue(make_op(LINKS_READ_HEAD, 3, '0));
+    issue(make_stim(STIM_READ_HEAD, 3, '0));
     read_next(case_nodes[0]);
     remove(stand);
     if (remove_next_too) remove(want.slot);
@@ -566,6 +743,14 @@ module wptr_order_links_tb;
     int index;
     bit adjacent = last_change_tick == tick_count;
 
+    // A read of a random slot beside an insert or a remove
+    if (inserted_slots.size() != 0 && (choice < 90 || choice >= 96) && $urandom_range(
+            99, 0
+        ) < 30) begin
+      pair_read = 1'b1;
+      pair_slot = inserted_slots[$urandom_range(inserted_slots.size()-1, 0)];
+    end
+
     if (choice < insert_weight) begin
       session = $urandom_range(STRATEGY_PORTS - 1, 0);
       if ($urandom_range(1, 0) == 0 && last_session >= 0) session = last_session;
@@ -590,7 +775,7 @@ module wptr_order_links_tb;
       last_change_tick = tick_count;
       last_session = session;
     end else if (choice < 90) begin
-      issue(make_op(LINKS_READ_HEAD, $urandom_range(STRATEGY_PORTS - 1, 0), '0));
+      issue(make_stim(STIM_READ_HEAD, $urandom_range(STRATEGY_PORTS - 1, 0), '0));
     end else if (choice < 96 && inserted_slots.size() != 0) begin
       read_next(inserted_slots[$urandom_range(inserted_slots.size()-1, 0)]);
     end else begin
@@ -609,7 +794,7 @@ module wptr_order_links_tb;
         session = $urandom_range(STRATEGY_PORTS - 1, 0);
         if (!walker_active[session]) begin
           walker_start(session, 1'b0);
-          issue(make_op(LINKS_READ_HEAD, session, '0), session);
+          issue(make_stim(STIM_READ_HEAD, session, '0), session);
         end else begin
           random_op(target);
         end
@@ -623,7 +808,8 @@ module wptr_order_links_tb;
   // MAIN
   initial begin
     int unsigned seed_probe;
-    op = idle_op();
+    op = noise_op();
+    walker_read = noise_read();
     op.valid = 1'b0;
     tick_count = 0;
     history_floor = 1;
@@ -641,6 +827,8 @@ module wptr_order_links_tb;
     repeat (4) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
+    @(posedge clk);
+    driving = 1'b1;
 
     directed_cases();
     $display("directed cases done, %0d checks", checks);
@@ -665,6 +853,9 @@ module wptr_order_links_tb;
              neighbour_removes);
     $display("full walks %0d, live walk steps %0d, resets %0d, checks %0d", walks, live_walk_steps,
              resets, checks);
+    $display("reads beside an insert or idle %0d, refused beside a remove %0d", paired_reads,
+             refused_reads);
+    if (paired_reads == 0 || refused_reads == 0) $fatal(1, "no read met a list operation");
     $display("TEST PASSED");
     $finish;
   end
