@@ -61,6 +61,49 @@ module wptr_fifo_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) push == pop |=> $stable(count))
   else $error("count moved without a transfer");
 
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> count != COUNT_W'(DEPTH))
+  else $error("push accepted at count %0d", count);
+
+  // TRACKED WORD
+  // A push while no word is tracked starts the next one, which must leave
+  // after exactly the words that were ahead of it and with its own data.
+  logic               tracked_start;
+  logic               tracked_held_q;
+  logic [  WIDTH-1:0] tracked_data_q;
+  logic [COUNT_W-1:0] tracked_ahead_q;
+
+  assign tracked_start = push && !tracked_held_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tracked_held_q  <= 1'b0;
+      tracked_ahead_q <= '0;
+    end else if (tracked_start) begin
+      tracked_held_q  <= 1'b1;
+      tracked_ahead_q <= count - COUNT_W'(pop);
+    end else if (tracked_held_q && pop) begin
+      if (tracked_ahead_q == '0) begin
+        tracked_held_q <= 1'b0;
+      end else begin
+        tracked_ahead_q <= tracked_ahead_q - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (tracked_start) begin
+      tracked_data_q <= in_data;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tracked_held_q && pop && tracked_ahead_q == '0 |-> out_data == tracked_data_q)
+  else $error("tracked word %h left as %h", tracked_data_q, out_data);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tracked_held_q |-> tracked_ahead_q < count && out_valid)
+  else $error("tracked word lost with %0d ahead and count %0d", tracked_ahead_q, count);
+
   // SCOREBOARD
   logic [WIDTH-1:0] expected_queue[$];
 

@@ -189,6 +189,18 @@ module wptr_egress_checker
   assert property (@(posedge clk) disable iff (!rst_n) credit_take_s22 != '0 |-> venue_record_s22)
   else $error("credit taken without a venue record");
 
+  // An order or replace leaves the cancel reserve in place
+  assert property (@(posedge clk) disable iff (!rst_n)
+      venue_record_s22 && (decision_egress_decided_s22.venue_type == TYPE_VENUE_NEW ||
+      decision_egress_decided_s22.venue_type == TYPE_VENUE_REPLACE) |->
+      credit_free[record_venue_s22] > CREDIT_W'(EGRESS_CANCEL_RESERVE))
+  else
+    $error(
+        "venue %0d: order record took one of the last %0d credits",
+        record_venue_s22,
+        credit_free[record_venue_s22]
+    );
+
   assert property (@(posedge clk) disable iff (!rst_n)
       decision_egress_decided_s22.txn.valid && decision_egress_decided_s22.send_response |->
       !decision_egress_accept_s22 &&

@@ -2,18 +2,25 @@
 module wptr_order_free
   import wptr_pkg::*;
   import wptr_order_pkg::*;
-(
-    input  logic        clk,
-    input  logic        rst_n,
-    input  logic        pop_s22,
-    input  logic        push_s22,
-    input  slot_t       push_slot_s22,
-    input  generation_t push_generation_s22,  // generation after the free
-    output logic        head_valid,
-    output slot_t       head_slot,
+#(
+    parameter  int unsigned SLOTS      = ORDER_SLOTS,
+    localparam int unsigned SLOT_BITS  = $clog2(SLOTS),
+    localparam int unsigned COUNT_BITS = SLOT_BITS + 1
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic pop_s22,
+    input logic push_s22,
+    input logic [SLOT_BITS-1:0] push_slot_s22,
+    input generation_t push_generation_s22,  // generation after the free
+    output logic head_valid,
+    output logic [SLOT_BITS-1:0] head_slot,
     output generation_t head_generation,
-    output live_count_t untouched             // slots at or above this were never written
+    output logic [COUNT_BITS-1:0] untouched  // slots at or above this were never written
 );
+
+  typedef logic [SLOT_BITS-1:0] pool_slot_t;
+  typedef logic [COUNT_BITS-1:0] pool_count_t;
 
   localparam int unsigned PREFETCH = 8;
   localparam int unsigned REFILL_BELOW = PREFETCH - 2;
@@ -21,7 +28,7 @@ module wptr_order_free
   localparam int unsigned STACK_READ_LATENCY = 2;
 
   typedef struct packed {
-    slot_t       slot;
+    pool_slot_t  slot;
     generation_t generation;
   } free_slot_t;
 
@@ -34,9 +41,9 @@ module wptr_order_free
   logic [PREFETCH_COUNT_W-1:0] prefetch_count_q;
   logic [1:0] inflight_q;
   logic [STACK_READ_LATENCY-1:0] read_valid_q;
-  live_count_t fresh_next_q;
-  live_count_t stack_count_q;
-  live_count_t untouched_q;
+  pool_count_t fresh_next_q;
+  pool_count_t stack_count_q;
+  pool_count_t untouched_q;
 
   // CHOICES
   logic [PREFETCH_COUNT_W:0] occupancy_after_pop;
@@ -54,17 +61,18 @@ module wptr_order_free
   assign push_to_stack = push_s22 && !push_to_prefetch;
   assign want_refill = occupancy_after_pop + (PREFETCH_COUNT_W + 1)'(push_to_prefetch) <
       (PREFETCH_COUNT_W + 1)'(REFILL_BELOW);
-  assign refill_fresh = want_refill && fresh_next_q < live_count_t'(ORDER_SLOTS);
+  assign refill_fresh = want_refill && fresh_next_q < pool_count_t'(SLOTS);
   assign refill_stack = want_refill && !refill_fresh && stack_count_q != '0 && !push_to_stack;
   assign arrival = read_valid_q[STACK_READ_LATENCY-1];
 
   // STACK
-  slot_t stack_address;
+  pool_slot_t stack_address;
 
-  assign stack_address = refill_stack ? slot_t'(stack_count_q - 1'b1) : slot_t'(stack_count_q);
+  assign stack_address = refill_stack ? pool_slot_t'(stack_count_q - 1'b1) :
+      pool_slot_t'(stack_count_q);
 
   wptr_ram_1r1w #(
-      .DEPTH(ORDER_SLOTS),
+      .DEPTH(SLOTS),
       .WIDTH($bits(free_slot_t)),
       .READ_LATENCY(STACK_READ_LATENCY)
   ) u_stack_ram (
@@ -97,7 +105,7 @@ module wptr_order_free
     if (refill_fresh || arrival) begin
       prefetch_next[PREFETCH_INDEX_W'(prefetch_count_next)].fresh = refill_fresh;
       prefetch_next[PREFETCH_INDEX_W'(prefetch_count_next)].entry = refill_fresh ?
-          {slot_t'(fresh_next_q), generation_t'(0)} : arrival_entry;
+          {pool_slot_t'(fresh_next_q), generation_t'(0)} : arrival_entry;
       prefetch_count_next = prefetch_count_next + 1'b1;
     end
 
