@@ -285,7 +285,7 @@ class wptr_model;
       EVENT_EPOCH: epoch = item.arg0[15:0];
       EVENT_SESSION_INTERVAL: session_interval[item.arg0[2:0]] = item.arg1[31:0];
       EVENT_SESSION_BURST: session_burst[item.arg0[2:0]] = item.arg1[15:0];
-      EVENT_RING_SIZE: ring_size_log2 = item.arg0[4:0];
+      EVENT_RING_SIZE: ring_size_log2 = ring_size_clamp(item.arg0[4:0]);
       EVENT_RING_LOW_WATER: ring_low_water = item.arg0[31:0];
       default: begin
         walk_session = item.arg0[2:0];
@@ -399,6 +399,12 @@ class wptr_model;
   endfunction
 
   // AUDIT RING
+  function logic [4:0] ring_size_clamp(input logic [4:0] value);
+    if (value < 5'd7) return 5'd7;
+    if (value > 5'd24) return 5'd24;
+    return value;
+  endfunction
+
   function bit ring_claim();
     longint size = longint'(1) << ring_size_log2;
     longint free = size - longint'({32'd0, ring_claimed - ring_consumer});
@@ -428,7 +434,9 @@ class wptr_model;
 
   function bit report_malformed(input ingress_record_t record);
     header_t header = record.beats[0];
+    handle_t handle = record.beats[1];
     if (record.count != 8 || !record.tlast_on_last) return 1'b1;
+    if (handle.zero != 0) return 1'b1;
     if (header.kind < TYPE_ACK || header.kind > TYPE_CANCEL_REJECT) return 1'b1;
     if (header.reserved_15 != 0 || header.reserved_23 != 0 || header.reserved_31 != 0 ||
         header.reserved_63 != 0 || header.session != 0 || header.side != 0 || header.venue != 0) begin
@@ -661,6 +669,7 @@ class wptr_model;
     order.m9 = instrument.m9;
     order.price = price;
     order.total = quantity[39:0];
+    order.created_cycle = txn.cycle;
     order.handle = handle_word(17'(slot), generations[slot], epoch);
     void'(index_store.insert(index_hash(session, client_id), table_index, bucket, way));
     order.index_table = table_index[0];
@@ -830,8 +839,10 @@ class wptr_model;
     result.generation = handle.generation;
     if (report_malformed(record)) result.outcome = OUTCOME_MALFORMED;
     else if (handle.epoch != epoch) result.outcome = OUTCOME_OLD_EPOCH;
-    else if (!order.live || handle.generation != generations[slot])
+    else if (!order.live || handle.generation != generations[slot] ||
+             txn.cycle - order.created_cycle < 64'(REPORT_MIN_AGE)) begin
       result.outcome = OUTCOME_NO_ORDER;
+    end
     else if (header.account != order.account || header.instrument != order.instrument ||
              venue != order.venue) begin
       result.outcome = OUTCOME_MISMATCH;

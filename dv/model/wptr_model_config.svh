@@ -16,7 +16,7 @@ class wptr_model_config;
 
   // An entry with an exponent outside -9 to 0 is not written.
   function bit load_instrument(input bit bank, input int unsigned index, input words8_t words);
-    if (!exponent_valid(words[0][27:24])) return 1'b0;
+    if (!exponent_valid(words[0][28:24])) return 1'b0;
     instruments[bank][index] = instrument_decode(words);
     instrument_words[bank][index] = words;
     return 1'b1;

@@ -25,6 +25,7 @@ package wptr_model_pkg;
     logic [39:0] extra_quantity;
     wide_t       extra_notional;
     logic [63:0] handle;
+    logic [63:0] created_cycle;
     logic        index_table;
     logic [13:0] index_bucket;
     logic [2:0]  index_way;

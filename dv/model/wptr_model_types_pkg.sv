@@ -12,6 +12,7 @@ package wptr_model_types_pkg;
   localparam int unsigned SLOTS = 131072;
   localparam int unsigned VENUE_CREDITS = 32;
   localparam int unsigned CANCEL_RESERVE = 4;
+  localparam int unsigned REPORT_MIN_AGE = 24;
   localparam int unsigned INDEX_BUCKET_BITS = 14;
   localparam int unsigned INDEX_WAYS = 8;
   localparam int unsigned POSITION_BUCKET_BITS = 15;
@@ -153,7 +154,7 @@ package wptr_model_types_pkg;
     logic [7:0]        tick_table;
     logic [1:0]        trading_state;
     logic [7:0]        venue_mask;
-    logic signed [3:0] exponent;
+    logic signed [4:0] exponent;
     logic [31:0]       multiplier;
     logic [39:0]       max_quantity;
     logic [63:0]       lot_inverse;
@@ -202,7 +203,7 @@ package wptr_model_types_pkg;
     return value;
   endfunction
 
-  function automatic bit exponent_valid(input logic [3:0] exponent);
+  function automatic bit exponent_valid(input logic [4:0] exponent);
     return $signed(exponent) >= -9 && $signed(exponent) <= 0;
   endfunction
 
@@ -211,7 +212,7 @@ package wptr_model_types_pkg;
     entry.tick_table = words[0][7:0];
     entry.trading_state = words[0][9:8];
     entry.venue_mask = words[0][23:16];
-    entry.exponent = words[0][27:24];
+    entry.exponent = words[0][28:24];
     entry.multiplier = words[0][63:32];
     entry.max_quantity = words[1][39:0];
     entry.lot_inverse = words[2];
@@ -221,7 +222,7 @@ package wptr_model_types_pkg;
     entry.stale_threshold = words[4][63:32];
     entry.collar_min_width = words[5];
     entry.m9 = 64'd0;
-    if (exponent_valid(words[0][27:24])) begin
+    if (exponent_valid(words[0][28:24])) begin
       entry.m9 = 64'(entry.multiplier) * power_of_ten(32'($signed(entry.exponent) + 9));
     end
     return entry;
@@ -263,7 +264,7 @@ package wptr_model_types_pkg;
   // READBACK MASKS
   function automatic words8_t instrument_readback(input words8_t words);
     words8_t value = '0;
-    value[0] = words[0] & 64'hFFFF_FFFF_0FFF_03FF;
+    value[0] = words[0] & 64'hFFFF_FFFF_1FFF_03FF;
     value[1] = words[1] & 64'h0000_00FF_FFFF_FFFF;
     value[2] = words[2];
     value[3] = words[3];

@@ -40,8 +40,11 @@ module wptr_tb_audit_memory (
   logic [255:0] memory[logic [63:0]];
   burst_t bursts[$];
   int unsigned beat_in_burst;
-  longint responses_due[$];
+  int unsigned responses_due;
+  int unsigned response_wait;
   int unsigned records_written;
+  int unsigned bursts_seen;
+  longint ring_index;  // ring position of the next record, counted from reset
 
   initial begin
     awready = 1'b0;
@@ -51,18 +54,23 @@ module wptr_tb_audit_memory (
     bvalid = 1'b0;
   end
 
-  always @(posedge clk) begin
-    awready <= rst_n && !(stall_percent != 0 && ($urandom % 100) < stall_percent);
-    wready <= rst_n && bursts.size() > 0 && !(stall_percent != 0 && ($urandom % 100) < stall_percent);
-  end
+  function automatic bit stall();
+    return stall_percent != 0 && ($urandom % 100) < stall_percent;
+  endfunction
 
   function automatic void protocol_error(input string text);
     $error("audit master: %s", text);
     scoreboard.failures++;
   endfunction
 
-  // ADDRESS CHANNEL
+  // ADDRESS AND DATA CHANNELS
+  // Records are handed over in the order they are written, which is ring order.
   always @(posedge clk) begin
+    if (!rst_n) begin
+      bursts.delete();
+      beat_in_burst <= 0;
+      ring_index = 0;
+    end
     if (rst_n && awvalid && awready) begin
       burst_t burst;
       automatic logic [63:0] last_byte = awaddr + 64'(awlen) * 64 + 63;
@@ -80,20 +88,26 @@ module wptr_tb_audit_memory (
       burst.address = awaddr;
       burst.beats   = int'(awlen) + 1;
       bursts.push_back(burst);
+      bursts_seen++;
     end
-  end
-
-  // DATA CHANNEL
-  // Records are handed over in the order they are written, which is ring order.
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      beat_in_burst <= 0;
-    end else if (wvalid && wready) begin
+    if (rst_n && wvalid && wready) begin
       automatic logic [63:0] address = bursts[0].address + 64'(beat_in_burst) * 64;
       for (int half = 0; half < 2; half++) begin
         automatic logic [31:0] strobe = wstrb[32*half+:32];
         if (strobe == '1) begin
           automatic audit_record_t record = wdata[256*half+:256];
+          automatic
+          logic [63:0]
+          slot_address = ring_base + 64'(ring_index % longint'(ring_records)) * 64'd32;
+          if (address + 64'(32 * half) != slot_address) begin
+            protocol_error($sformatf(
+                           "record %0d written at %h, its ring slot is at %h",
+                           ring_index,
+                           address + 64'(32 * half),
+                           slot_address
+                           ));
+          end
+          ring_index++;
           memory[address+64'(32*half)] = record;
           scoreboard.audit_written(record);
           records_written++;
@@ -105,27 +119,38 @@ module wptr_tb_audit_memory (
       if (wlast) begin
         void'(bursts.pop_front());
         beat_in_burst <= 0;
-        responses_due.push_back(0);
       end else begin
         beat_in_burst <= beat_in_burst + 1;
       end
     end
+    awready <= rst_n && !stall();
+    wready  <= rst_n && bursts.size() > 0 && !stall();
   end
 
   // WRITE RESPONSES
-  initial begin
-    forever begin
-      @(posedge clk);
-      if (rst_n && responses_due.size() > 0) begin
-        void'(responses_due.pop_front());
-        repeat ($urandom % (response_delay_max + 1)) @(posedge clk);
-        bid <= '0;
-        bresp <= response_code;
-        bvalid <= 1'b1;
-        @(posedge clk);
-        while (!bready) @(posedge clk);
+  // One response per burst whose last beat has arrived, each after a random delay
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bvalid <= 1'b0;
+      bresp <= '0;
+      responses_due <= 0;
+      response_wait <= 0;
+    end else begin
+      automatic int unsigned due = responses_due;
+      if (wvalid && wready && wlast) due++;
+      if (bvalid && bready) begin
         bvalid <= 1'b0;
+        response_wait <= $urandom % (response_delay_max + 1);
+      end else if (!bvalid && due > 0) begin
+        if (response_wait == 0) begin
+          bvalid <= 1'b1;
+          bresp  <= response_code;
+          due--;
+        end else begin
+          response_wait <= response_wait - 1;
+        end
       end
+      responses_due <= due;
     end
   end
 

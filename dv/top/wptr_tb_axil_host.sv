@@ -39,38 +39,126 @@ module wptr_tb_axil_host (
     query_key = '0;
   end
 
+  // ACCESS SERVER
+  wptr_tb_register_request requests[$];
+  event request_posted;
+  int unsigned requests_posted;
+  int unsigned requests_done;
+
+  task automatic post(input wptr_tb_register_request request);
+    int unsigned ticket = requests_posted++;
+    requests.push_back(request);
+    ->request_posted;
+    wait (requests_done > ticket);
+  endtask
+
+  // An access cut by a reset ends with SLVERR and its valid signals low
+  initial begin
+    forever begin
+      wptr_tb_register_request request;
+      if (requests.size() == 0) @(request_posted);
+      request = requests.pop_front();
+      request.response = 2'b10;
+      fork
+        begin
+          if (request.write) run_write(request.address, request.data, request.response);
+          else run_read(request.address, request.data, request.response);
+        end
+        @(negedge rst_n);
+      join_any
+      disable fork;
+      if (!rst_n) begin
+        awvalid = 1'b0;
+        wvalid  = 1'b0;
+        arvalid = 1'b0;
+      end
+      requests_done++;
+    end
+  end
+
+  // A handshake that never comes ends the run
+  localparam int unsigned TIMEOUT_CYCLES = 20_000;
+
+  task automatic timeout_check(inout int unsigned waited, input string what,
+                               input logic [11:0] address);
+    waited++;
+    if (waited == TIMEOUT_CYCLES) begin
+      $fatal(
+          1,
+          "AXI4-Lite access to %03h: no %s for %0d cycles (AR %b/%b R %b/%b AW %b/%b W %b/%b B %b/%b)",
+          address, what, waited, arvalid, arready, rvalid, rready, awvalid, awready, wvalid,
+          wready, bvalid, bready);
+    end
+  endtask
+
   // ACCESS TASKS
   task automatic write(input logic [11:0] address, input logic [31:0] data,
                        output logic [1:0] response);
-    awaddr  <= address;
-    wdata   <= data;
-    wstrb   <= 4'hF;
-    awvalid <= 1'b1;
-    wvalid  <= 1'b1;
-    bready  <= 1'b1;
-    @(posedge clk);
-    while (!(awready && wready)) @(posedge clk);
-    awvalid <= 1'b0;
-    wvalid  <= 1'b0;
-    while (!bvalid) @(posedge clk);
-    response = bresp;
-    @(posedge clk);
-    bready <= 1'b0;
+    wptr_tb_register_request request = new();
+    request.write = 1'b1;
+    request.address = address;
+    request.data = data;
+    post(request);
+    response = request.response;
   endtask
 
   task automatic read(input logic [11:0] address, output logic [31:0] data,
                       output logic [1:0] response);
-    araddr  <= address;
-    arvalid <= 1'b1;
-    rready  <= 1'b1;
-    @(posedge clk);
-    while (!arready) @(posedge clk);
-    arvalid <= 1'b0;
-    while (!rvalid) @(posedge clk);
+    wptr_tb_register_request request = new();
+    request.write = 1'b0;
+    request.address = address;
+    request.data = '0;
+    post(request);
+    data = request.data;
+    response = request.response;
+  endtask
+
+  // Outputs change on the falling edge and inputs are sampled on the rising
+  // edge. Verilator commits non-blocking writes from different statements in
+  // a fixed order, so a drop and a raise in one time step could lose the raise.
+  task automatic run_write(input logic [11:0] address, input logic [31:0] data,
+                           output logic [1:0] response);
+    int unsigned waited = 0;
+    @(negedge clk);
+    awaddr  = address;
+    wdata   = data;
+    wstrb   = 4'hF;
+    awvalid = 1'b1;
+    wvalid  = 1'b1;
+    bready  = 1'b1;
+    do begin
+      @(posedge clk);
+      timeout_check(waited, "AWREADY and WREADY", address);
+    end while (!(awready && wready));
+    @(negedge clk);
+    awvalid = 1'b0;
+    wvalid  = 1'b0;
+    do begin
+      @(posedge clk);
+      timeout_check(waited, "BVALID", address);
+    end while (!bvalid);
+    response = bresp;
+  endtask
+
+  task automatic run_read(input logic [11:0] address, output logic [31:0] data,
+                          output logic [1:0] response);
+    int unsigned waited = 0;
+    @(negedge clk);
+    araddr  = address;
+    arvalid = 1'b1;
+    rready  = 1'b1;
+    do begin
+      @(posedge clk);
+      timeout_check(waited, "ARREADY", address);
+    end while (!arready);
+    @(negedge clk);
+    arvalid = 1'b0;
+    do begin
+      @(posedge clk);
+      timeout_check(waited, "RVALID", address);
+    end while (!rvalid);
     data = rdata;
     response = rresp;
-    @(posedge clk);
-    rready <= 1'b0;
   endtask
 
   task automatic write_ok(input logic [11:0] address, input logic [31:0] data);
@@ -103,6 +191,18 @@ module wptr_tb_axil_host (
   task automatic read128(input logic [11:0] address, output logic [127:0] data);
     for (int word = 0; word < 4; word++) read_ok(address + 12'(4 * word), data[32*word+:32]);
   endtask
+
+  // Cycle trace of the port, with +axil_trace
+  bit trace;
+  initial trace = $test$plusargs("axil_trace");
+
+  always @(posedge clk) begin
+    if (trace && rst_n && (arvalid || rvalid || awvalid || wvalid || bvalid)) begin
+      $display("axil %0d: AR %b/%b %03h R %b/%b %08h %0d AW %b/%b %03h W %b/%b B %b/%b %0d",
+               cycle_now, arvalid, arready, araddr, rvalid, rready, rdata, rresp, awvalid, awready,
+               awaddr, wvalid, wready, bvalid, bready, bresp);
+    end
+  end
 
   // REGISTER EVENTS
   // An event belongs to the cycle in which AW and W are accepted together.

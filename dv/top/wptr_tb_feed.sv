@@ -18,13 +18,20 @@ module wptr_tb_feed (
     feed_price = '0;
   end
 
+  // Driven on the falling edge, sampled on the rising edge
   task automatic update(input logic [15:0] instrument, input logic [63:0] price);
-    feed_instrument <= instrument;
-    feed_price <= price;
-    feed_valid <= 1'b1;
-    @(posedge clk);
-    while (!feed_ready) @(posedge clk);
-    feed_valid <= 1'b0;
+    int unsigned waited = 0;
+    @(negedge clk);
+    feed_instrument = instrument;
+    feed_price = price;
+    feed_valid = 1'b1;
+    do begin
+      @(posedge clk);
+      waited++;
+      if (waited == 20_000) $fatal(1, "feed update of instrument %0d: no feed_ready", instrument);
+    end while (!feed_ready);
+    @(negedge clk);
+    feed_valid = 1'b0;
   endtask
 
   // The arrival time is ptp_time of the handshake cycle

@@ -65,59 +65,184 @@ module wptr_tb_load_host (
     next_id = '0;
   end
 
-  // BURSTS
+  // REQUEST SERVER
+  wptr_tb_load_request requests[$];
+  event request_posted;
+  int unsigned requests_posted;
+  int unsigned requests_done;
+
+  task automatic post(input wptr_tb_load_request request);
+    int unsigned ticket = requests_posted++;
+    requests.push_back(request);
+    ->request_posted;
+    wait (requests_done > ticket);
+  endtask
+
+  // A request cut by a reset ends with SLVERR and its valid signals low
+  initial begin
+    forever begin
+      wptr_tb_load_request request;
+      if (requests.size() == 0) @(request_posted);
+      request = requests.pop_front();
+      request.response = 2'b10;
+      fork
+        begin
+          case (request.kind)
+            LOAD_WRITE_BURST:
+            run_write_burst(request.address, request.words, request.strobe, request.response);
+            LOAD_READ_BURST:
+            run_read_burst(request.address, request.beats, request.words, request.response);
+            LOAD_ENTRY:
+            run_load_entry(request.bank, request.address, request.index, request.entry_words,
+                           request.words);
+            default:
+            run_check_entry(request.bank, request.address, request.index, request.entry_words);
+          endcase
+        end
+        @(negedge rst_n);
+      join_any
+      disable fork;
+      if (!rst_n) begin
+        awvalid = 1'b0;
+        wvalid = 1'b0;
+        wlast = 1'b0;
+        bready = 1'b0;
+        arvalid = 1'b0;
+        rready = 1'b0;
+        write_busy = 1'b0;
+      end
+      requests_done++;
+    end
+  end
+
+  // CALLS
   task automatic write_burst(input logic [31:0] address, input logic [63:0] words[$],
                              input logic [7:0] strobe, output logic [1:0] response);
-    logic [3:0] id = next_id++;
-    write_busy = 1'b1;
-    awid <= id;
-    awaddr <= address;
-    awlen <= 8'(words.size() - 1);
-    awsize <= SIZE_8_BYTES;
-    awburst <= BURST_INCR;
-    awvalid <= 1'b1;
-    @(posedge clk);
-    while (!awready) @(posedge clk);
-    awvalid <= 1'b0;
-    foreach (words[beat]) begin
-      wdata  <= words[beat];
-      wstrb  <= strobe;
-      wlast  <= (beat == words.size() - 1);
-      wvalid <= 1'b1;
-      @(posedge clk);
-      while (!wready) @(posedge clk);
+    wptr_tb_load_request request = new();
+    request.kind = LOAD_WRITE_BURST;
+    request.address = address;
+    request.words = words;
+    request.strobe = strobe;
+    post(request);
+    response = request.response;
+  endtask
+
+  task automatic read_burst(input logic [31:0] address, input int unsigned beats,
+                            output logic [63:0] words[$], output logic [1:0] response);
+    wptr_tb_load_request request = new();
+    request.kind = LOAD_READ_BURST;
+    request.address = address;
+    request.beats = beats;
+    post(request);
+    words = request.words;
+    response = request.response;
+  endtask
+
+  task automatic load_entry(input bit bank, input logic [31:0] base, input int unsigned index,
+                            input int unsigned entry_words, input logic [63:0] words[$]);
+    wptr_tb_load_request request = new();
+    request.kind = LOAD_ENTRY;
+    request.bank = bank;
+    request.address = base;
+    request.index = index;
+    request.entry_words = entry_words;
+    request.words = words;
+    post(request);
+  endtask
+
+  task automatic check_entry(input bit bank, input logic [31:0] base, input int unsigned index,
+                             input int unsigned entry_words);
+    wptr_tb_load_request request = new();
+    request.kind = LOAD_CHECK;
+    request.bank = bank;
+    request.address = base;
+    request.index = index;
+    request.entry_words = entry_words;
+    post(request);
+  endtask
+
+  // A handshake that never comes ends the run
+  localparam int unsigned TIMEOUT_CYCLES = 20_000;
+
+  task automatic timeout_check(inout int unsigned waited, input string what,
+                               input logic [31:0] address);
+    waited++;
+    if (waited == TIMEOUT_CYCLES) begin
+      $fatal(1, "bulk load burst at %08h: no %s for %0d cycles", address, what, waited);
     end
-    wvalid <= 1'b0;
-    wlast  <= 1'b0;
-    bready <= 1'b1;
-    @(posedge clk);
-    while (!bvalid) @(posedge clk);
+  endtask
+
+  // BURSTS
+  // Outputs change on the falling edge and inputs are sampled on the rising edge
+  task automatic run_write_burst(input logic [31:0] address, input logic [63:0] words[$],
+                                 input logic [7:0] strobe, output logic [1:0] response);
+    logic [3:0] id = next_id++;
+    int unsigned waited = 0;
+    write_busy = 1'b1;
+    @(negedge clk);
+    awid = id;
+    awaddr = address;
+    awlen = 8'(words.size() - 1);
+    awsize = SIZE_8_BYTES;
+    awburst = BURST_INCR;
+    awvalid = 1'b1;
+    do begin
+      @(posedge clk);
+      timeout_check(waited, "AWREADY", address);
+    end while (!awready);
+    @(negedge clk);
+    awvalid = 1'b0;
+    foreach (words[beat]) begin
+      wdata  = words[beat];
+      wstrb  = strobe;
+      wlast  = (beat == words.size() - 1);
+      wvalid = 1'b1;
+      do begin
+        @(posedge clk);
+        timeout_check(waited, "WREADY", address);
+      end while (!wready);
+      @(negedge clk);
+    end
+    wvalid = 1'b0;
+    wlast  = 1'b0;
+    bready = 1'b1;
+    do begin
+      @(posedge clk);
+      timeout_check(waited, "BVALID", address);
+    end while (!bvalid);
     response = bresp;
     if (bid != id) begin
       $error("bulk load BID %0d for AWID %0d", bid, id);
       scoreboard.failures++;
     end
-    bready <= 1'b0;
+    @(negedge clk);
+    bready = 1'b0;
     write_busy = 1'b0;
   endtask
 
-  task automatic read_burst(input logic [31:0] address, input int unsigned beats,
-                            output logic [63:0] words[$], output logic [1:0] response);
+  task automatic run_read_burst(input logic [31:0] address, input int unsigned beats,
+                                output logic [63:0] words[$], output logic [1:0] response);
     logic [3:0] id = next_id++;
+    int unsigned waited = 0;
     words.delete();
     response = 2'b00;
-    arid <= id;
-    araddr <= address;
-    arlen <= 8'(beats - 1);
-    arsize <= SIZE_8_BYTES;
-    arburst <= BURST_INCR;
-    arvalid <= 1'b1;
-    @(posedge clk);
-    while (!arready) @(posedge clk);
-    arvalid <= 1'b0;
-    rready  <= 1'b1;
+    @(negedge clk);
+    arid = id;
+    araddr = address;
+    arlen = 8'(beats - 1);
+    arsize = SIZE_8_BYTES;
+    arburst = BURST_INCR;
+    arvalid = 1'b1;
+    do begin
+      @(posedge clk);
+      timeout_check(waited, "ARREADY", address);
+    end while (!arready);
+    @(negedge clk);
+    arvalid = 1'b0;
+    rready  = 1'b1;
     while (words.size() < beats) begin
       @(posedge clk);
+      timeout_check(waited, "RVALID", address);
       if (rvalid) begin
         words.push_back(rdata);
         if (rresp != 2'b00) response = rresp;
@@ -131,17 +256,18 @@ module wptr_tb_load_host (
         end
       end
     end
-    rready <= 1'b0;
+    @(negedge clk);
+    rready = 1'b0;
   endtask
 
   // TABLE ENTRIES
   // The model is told of an entry only once its burst answered OKAY.
-  task automatic load_entry(input bit bank, input logic [31:0] base, input int unsigned index,
-                            input int unsigned entry_words, input logic [63:0] words[$]);
+  task automatic run_load_entry(input bit bank, input logic [31:0] base, input int unsigned index,
+                                input int unsigned entry_words, input logic [63:0] words[$]);
     logic [1:0] response;
-    write_burst(base + 32'(index * entry_words * 8), words, 8'hFF, response);
+    run_write_burst(base + 32'(index * entry_words * 8), words, 8'hFF, response);
     if (response != 2'b00) begin
-      if (!(base == LOAD_INSTRUMENTS && !exponent_valid(words[0][27:24]))) begin
+      if (!(base == LOAD_INSTRUMENTS && !exponent_valid(words[0][28:24]))) begin
         $error("bulk load of %08h entry %0d answered %0d", base, index, response);
         scoreboard.failures++;
       end
@@ -176,14 +302,14 @@ module wptr_tb_load_host (
   endfunction
 
   // Readback of the shadow bank, reserved fields as zero
-  task automatic check_entry(input bit bank, input logic [31:0] base, input int unsigned index,
-                             input int unsigned entry_words);
+  task automatic run_check_entry(input bit bank, input logic [31:0] base, input int unsigned index,
+                                 input int unsigned entry_words);
     logic [63:0] words[$];
     logic [1:0] response;
     words8_t expected8;
     words16_t expected16;
     bit known;
-    read_burst(base + 32'(index * entry_words * 8), entry_words, words, response);
+    run_read_burst(base + 32'(index * entry_words * 8), entry_words, words, response);
     case (base)
       LOAD_INSTRUMENTS:
       known = scoreboard.model.config_banks.readback_instrument(bank, index, expected8);

@@ -61,21 +61,61 @@ package wptr_tb_pkg;
   // Transactions are compared only once every event that can reach them
   // (k = -19) has been logged.
   localparam int unsigned EVENT_HORIZON = 20;
+  // Sequencing to first output beat on an idle port
+  localparam int unsigned OUTPUT_LATENCY = 24;
 
   typedef struct {
     ingress_record_t record;
     longint cycle;
   } sent_record_t;
 
+  // Sequencing cycle of an expected record, first and last beat cycles of a seen one
   typedef struct {
     record_t beats;
     longint  cycle;
+    longint  last_cycle;
   } output_record_t;
 
   typedef struct {
     logic [11:0] account;
     logic [15:0] instrument;
   } query_key_t;
+
+  // BUS REQUESTS
+  // Each bus-functional model runs its requests in one server process, so a
+  // call site stays small after Verilator inlines the calling task.
+  class wptr_tb_register_request;
+    bit write;
+    logic [11:0] address;
+    logic [31:0] data;
+    logic [1:0] response;
+  endclass
+
+  typedef enum int {
+    LOAD_WRITE_BURST,
+    LOAD_READ_BURST,
+    LOAD_ENTRY,
+    LOAD_CHECK
+  } load_kind_e;
+
+  class wptr_tb_load_request;
+    load_kind_e kind;
+    bit bank;
+    logic [31:0] address;
+    int unsigned index;
+    int unsigned entry_words;
+    int unsigned beats;
+    logic [7:0] strobe;
+    logic [63:0] words[$];
+    logic [1:0] response;
+  endclass
+
+  class wptr_tb_send_request;
+    record_t beats;
+    int unsigned count;
+    bit marked;
+    int unsigned trailing;
+  endclass
 
   class wptr_tb_scoreboard;
 
@@ -84,6 +124,7 @@ package wptr_tb_pkg;
     int unsigned failures;
     int unsigned uncertain;
     int unsigned compared;
+    int unsigned audits_compared;
 
     sent_record_t strategy_sent[PORTS][$];
     sent_record_t report_sent[VENUES][$];
@@ -91,6 +132,10 @@ package wptr_tb_pkg;
     output_record_t venue_seen[VENUES][$];
     output_record_t response_expected[PORTS][$];
     output_record_t response_seen[PORTS][$];
+    longint venue_last_beat[VENUES];
+    longint response_last_beat[PORTS];
+    int unsigned timing_failures;
+    int unsigned outcome_count[logic [15:0]];  // by record type and outcome
     audit_record_t audit_seen[$];
     query_key_t query_keys[$];
     query_result_t query_expected[$];
@@ -104,16 +149,24 @@ package wptr_tb_pkg;
     int unsigned strategy_outputs;
     bit strategy_sequence_seen[logic [63:0]];
 
+    // PTP time of every recent cycle, to check the stamps
+    logic [63:0] ptp_at[longint];
+    longint cycle_at[logic [63:0]];
+
     function new();
       model = new();
       cycle_now = -1;
       failures = 0;
       uncertain = 0;
       compared = 0;
+      audits_compared = 0;
       strategy_records = 0;
       strategy_outputs = 0;
       commit_pending = 1'b0;
       last_bank = 1'b0;
+      timing_failures = 0;
+      for (int v = 0; v < VENUES; v++) venue_last_beat[v] = -1;
+      for (int p = 0; p < PORTS; p++) response_last_beat[p] = -1;
     endfunction
 
     function void fail(input string text);
@@ -133,12 +186,16 @@ package wptr_tb_pkg;
         report_sent[v].delete();
         venue_expected[v].delete();
         venue_seen[v].delete();
+        venue_last_beat[v] = -1;
       end
+      for (int p = 0; p < PORTS; p++) response_last_beat[p] = -1;
       audit_seen.delete();
       query_keys.delete();
       query_expected.delete();
       query_sequence.delete();
       strategy_sequence_seen.delete();
+      ptp_at.delete();
+      cycle_at.delete();
       strategy_records = 0;
       strategy_outputs = 0;
       commit_pending = 1'b0;
@@ -168,18 +225,32 @@ package wptr_tb_pkg;
       output_record_t item;
       item.beats = beats;
       item.cycle = first_cycle;
+      item.last_cycle = last_cycle;
       model.venue_departure(last_cycle, 3'(venue));
       venue_seen[venue].push_back(item);
       match_outputs();
     endfunction
 
-    function void response_departed(input int port, input record_t beats,
-                                    input longint first_cycle);
+    function void response_departed(input int port, input record_t beats, input longint first_cycle,
+                                    input longint last_cycle);
       output_record_t item;
       item.beats = beats;
       item.cycle = first_cycle;
+      item.last_cycle = last_cycle;
       response_seen[port].push_back(item);
       match_outputs();
+    endfunction
+
+    function void note_time(input longint cycle, input logic [63:0] ptp);
+      longint oldest;
+      ptp_at[cycle] = ptp;
+      cycle_at[ptp] = cycle;
+      while (ptp_at.first(
+          oldest
+      ) != 0 && oldest < cycle - 100_000) begin
+        cycle_at.delete(ptp_at[oldest]);
+        ptp_at.delete(oldest);
+      end
     endfunction
 
     function void audit_written(input audit_record_t record);
@@ -194,12 +265,34 @@ package wptr_tb_pkg;
     endfunction
 
     // OUTPUT MATCHING
+    // The first beat comes 24 cycles after sequencing when the port holds
+    // nothing older, and otherwise after the older record has left.
+    function void check_timing(input string port, input output_record_t want,
+                               input output_record_t seen, input longint previous_last);
+      longint due = want.cycle + longint'(OUTPUT_LATENCY);
+      bit late = (previous_last < due) ? seen.cycle != due : seen.cycle <= previous_last;
+      if (want.cycle >= 0 && late) begin
+        timing_failures++;
+        fail($sformatf(
+             "%s record of seq %0d: first beat in cycle %0d, due in cycle %0d (sequenced %0d, older record left in %0d)",
+             port,
+             want.beats[0][7:0] == TYPE_RESPONSE ? want.beats[2] : want.beats[5],
+             seen.cycle,
+             due,
+             want.cycle,
+             previous_last
+             ));
+      end
+    endfunction
+
     function void match_outputs();
       for (int v = 0; v < VENUES; v++) begin
         while (venue_expected[v].size() > 0 && venue_seen[v].size() > 0) begin
           output_record_t want = venue_expected[v].pop_front();
           output_record_t seen = venue_seen[v].pop_front();
           compared++;
+          check_timing($sformatf("venue %0d", v), want, seen, venue_last_beat[v]);
+          venue_last_beat[v] = seen.last_cycle;
           if (seen.beats !== want.beats) begin
             fail($sformatf(
                  "venue %0d record\n  seen %s\n  want %s",
@@ -219,6 +312,8 @@ package wptr_tb_pkg;
           output_record_t want = response_expected[p].pop_front();
           output_record_t seen = response_seen[p].pop_front();
           compared++;
+          check_timing($sformatf("response %0d", p), want, seen, response_last_beat[p]);
+          response_last_beat[p] = seen.last_cycle;
           if (seen.beats !== want.beats) begin
             fail($sformatf(
                  "response %0d record\n  seen %s\n  want %s",
@@ -245,7 +340,7 @@ package wptr_tb_pkg;
 
     // Audit records in ring order, each compared once its event horizon has passed
     function void process();
-      while (audit_seen.size() > 0 && cycle_now > longint'(audit_seen[0].cycle) + EVENT_HORIZON) begin
+      while (audit_seen.size() > 0 && cycle_now > longint'(audit_seen[0].cycle) + longint'(EVENT_HORIZON)) begin
         audit_record_t seen = audit_seen[0];
         if (seen.sequence_number > model.next_sequence) begin
           if (!resolve_dropped(seen.sequence_number)) return;
@@ -276,9 +371,23 @@ package wptr_tb_pkg;
       txn.source = seen.info.source;
       txn.slot = seen.info.slot;
       txn.generation = seen.info.generation;
-      take_input(txn);
+      if (!ptp_at.exists(longint'(seen.cycle))) begin
+        fail($sformatf(
+             "audit seq %0d names cycle %0d, which has not run", seen.sequence_number, seen.cycle));
+      end else if (ptp_at[longint'(seen.cycle)] != seen.ptp) begin
+        fail($sformatf(
+             "audit seq %0d stamped PTP %0d, ptp_time was %0d in cycle %0d",
+             seen.sequence_number,
+             seen.ptp,
+             ptp_at[longint'(seen.cycle)],
+             seen.cycle
+             ));
+      end
+      take_input(txn, 1'b1);
       model.step(txn, result);
       drain_model_errors(seen.sequence_number);
+      audits_compared++;
+      outcome_count[{result.audit.info.kind, result.audit.info.outcome}]++;
       if (result.audit !== seen) begin
         fail($sformatf(
              "audit seq %0d\n  seen %064h\n  want %064h", seen.sequence_number, seen, result.audit
@@ -288,14 +397,24 @@ package wptr_tb_pkg;
         fail($sformatf("audit seq %0d written where the model drops it", seen.sequence_number));
       end
       track_commit(seen);
-      push_outputs(txn, result);
+      push_outputs(txn, result, 1'b1);
     endfunction
 
-    function void take_input(inout txn_t txn);
-      if (txn.source < SOURCE_REPORT_BASE) begin
-        txn.record = strategy_sent[txn.source[2:0]].pop_front().record;
-      end else if (txn.source < SOURCE_MASS_CANCEL) begin
-        txn.record = report_sent[txn.source[2:0]].pop_front().record;
+    // A record is sequenced two or more cycles after its last beat
+    function void take_input(inout txn_t txn, input bit cycle_known);
+      sent_record_t item;
+      if (txn.source < SOURCE_MASS_CANCEL) begin
+        if (txn.source < SOURCE_REPORT_BASE) item = strategy_sent[txn.source[2:0]].pop_front();
+        else item = report_sent[txn.source[2:0]].pop_front();
+        txn.record = item.record;
+        if (cycle_known && longint'(txn.cycle) < item.cycle + 2) begin
+          fail($sformatf(
+               "seq %0d sequenced in cycle %0d, its last beat came in cycle %0d",
+               txn.sequence_number,
+               txn.cycle,
+               item.cycle
+               ));
+        end
       end else if (txn.source == SOURCE_QUERY) begin
         query_key_t key = query_keys.pop_front();
         txn.query_account = key.account;
@@ -303,9 +422,10 @@ package wptr_tb_pkg;
       end
     endfunction
 
-    function void push_outputs(input txn_t txn, input result_t result);
+    // A record whose sequencing cycle is not known has its timing left unchecked
+    function void push_outputs(input txn_t txn, input result_t result, input bit cycle_known);
       output_record_t item;
-      item.cycle = longint'(txn.cycle);
+      item.cycle = cycle_known ? longint'(txn.cycle) : -1;
       if (result.venue_valid) begin
         item.beats = result.venue_beats;
         venue_expected[result.venue].push_back(item);
@@ -352,9 +472,15 @@ package wptr_tb_pkg;
       int found_port = -1;
       int oldest = -1;
       longint oldest_cycle;
+      longint found_cycle = model.last_cycle;
       for (int p = 0; p < PORTS; p++) begin
         foreach (response_seen[p][i]) begin
-          if (response_seen[p][i].beats[2] == missing) found_port = p;
+          if (response_seen[p][i].beats[2] == missing) begin
+            found_port = p;
+            if (cycle_at.exists(response_seen[p][i].beats[3])) begin
+              found_cycle = cycle_at[response_seen[p][i].beats[3]];
+            end
+          end
         end
       end
       for (int v = 0; v < VENUES; v++) begin
@@ -367,7 +493,8 @@ package wptr_tb_pkg;
       end
       txn = '{default: '0};
       txn.sequence_number = missing;
-      txn.cycle = 64'(model.last_cycle);
+      txn.cycle = 64'(found_cycle);
+      txn.ptp = ptp_at.exists(found_cycle) ? ptp_at[found_cycle] : '0;
       if (found_port >= 0) begin
         txn.source = 5'(found_port);
       end else begin
@@ -382,13 +509,13 @@ package wptr_tb_pkg;
         uncertain++;
       end
       if (!source_ready(txn.source)) return 1'b0;
-      take_input(txn);
+      take_input(txn, 1'b0);
       model.step(txn, result);
       drain_model_errors(missing);
       if (!result.audit_dropped) begin
         fail($sformatf("seq %0d has no audit record, the model keeps it", missing));
       end
-      push_outputs(txn, result);
+      push_outputs(txn, result, 1'b0);
       return upto != missing;
     endfunction
 
@@ -417,6 +544,12 @@ package wptr_tb_pkg;
     endfunction
 
     // END OF TEST
+    function void report_outcomes();
+      foreach (outcome_count[key]) begin
+        $display("type %02h outcome %0d: %0d", key[15:8], key[7:0], outcome_count[key]);
+      end
+    endfunction
+
     function void final_check();
       if (model.check_invariants() != 0) drain_model_errors(model.next_sequence);
       for (int p = 0; p < PORTS; p++) begin
@@ -449,6 +582,14 @@ package wptr_tb_pkg;
       end
       if (audit_seen.size() != 0)
         fail($sformatf("%0d audit records not compared", audit_seen.size()));
+
+      // A run that compared nothing proves nothing
+      if (audits_compared == 0) fail("no audit record compared");
+      if (strategy_records == 0) fail("no strategy record sent");
+      if (compared < strategy_records) begin
+        fail($sformatf(
+             "%0d strategy records sent, %0d output records compared", strategy_records, compared));
+      end
     endfunction
 
   endclass

@@ -31,13 +31,21 @@ module wptr_tb_strategy #(
   // TRAFFIC KNOBS
   int unsigned cancel_percent = 20;
   int unsigned replace_percent = 20;
+  int unsigned malformed_percent = 0;
+  int unsigned odd_percent = 0;  // duplicates, unknown orders, wild prices and sizes
   int unsigned idle_max = 4;
   int unsigned instruments = 8;
   int unsigned accounts = 8;
+  int unsigned mixed_percent = 0;  // instrument or account from the mixed entries
+  int unsigned mixed_first = 16;
+  int unsigned mixed_entries = 8;
+  int unsigned quantity_max = 20;
+  int unsigned price_spread = 5;
   logic [63:0] reference_price = 64'd1000;
   logic [63:0] client_next = 64'd1;
 
   sent_order_t sent[$];
+  int unsigned records_sent;
 
   wptr_tb_stream_source #(
       .IS_REPORT(1'b0),
@@ -65,12 +73,25 @@ module wptr_tb_strategy #(
       .tlast    (response_tlast)
   );
 
+  function automatic bit chance(input int unsigned percent);
+    return ($urandom % 100) < percent;
+  endfunction
+
   // Client IDs are unique per session, tagged with the port in the top byte
   function automatic logic [63:0] next_client_id();
     logic [63:0] value = {8'(PORT), 56'(client_next)};
     client_next++;
     return value;
   endfunction
+
+  function automatic logic [63:0] tag_of(input logic [7:0] kind, input logic [63:0] client_id);
+    return {8'(PORT), kind, 16'(records_sent), 32'(client_id)};
+  endfunction
+
+  task automatic send_strategy(input ingress_record_t record);
+    records_sent++;
+    u_source.send_record(record.beats);
+  endtask
 
   task automatic new_order(input logic [2:0] venue, input logic [15:0] instrument,
                            input logic [11:0] account, input logic side, input logic [63:0] price,
@@ -93,12 +114,11 @@ module wptr_tb_strategy #(
         order.client_id,
         price,
         quantity,
-        {
-          32'(PORT), 32'(order.client_id)
-        }
+        tag_of(
+            TYPE_NEW, order.client_id)
     );
     sent.push_back(order);
-    u_source.send_record(record.beats);
+    send_strategy(record);
   endtask
 
   task automatic cancel(input sent_order_t order);
@@ -111,9 +131,10 @@ module wptr_tb_strategy #(
         order.client_id,
         '0,
         '0,
-        64'hC000 | 64'(PORT)
+        tag_of(
+            TYPE_CANCEL, order.client_id)
     );
-    u_source.send_record(record.beats);
+    send_strategy(record);
   endtask
 
   task automatic replace(input sent_order_t order, input logic [63:0] price,
@@ -127,10 +148,57 @@ module wptr_tb_strategy #(
         order.client_id,
         price,
         total,
-        64'hE000 | 64'(PORT)
+        tag_of(
+            TYPE_REPLACE, order.client_id)
     );
-    u_source.send_record(record.beats);
+    send_strategy(record);
   endtask
+
+  // Malformed in one of several ways, sent as the gate will see it
+  task automatic malformed();
+    ingress_record_t record = strategy_record(
+        TYPE_NEW,
+        1'($urandom % 2),
+        3'($urandom % VENUES),
+        16'($urandom % instruments),
+        12'($urandom % accounts),
+        next_client_id(),
+        reference_price,
+        40'd1,
+        tag_of(
+            8'hFF, 64'(records_sent))
+    );
+    int unsigned pick = $urandom % 7;
+    records_sent++;
+    case (pick)
+      0: record.beats[0][7:0] = 8'h05;
+      1: record.beats[0][16+$urandom%3] = 1'b1;
+      2: record.beats[5+$urandom%3] = 64'd1;
+      3: record.beats[3] = '0;
+      4: record.beats[3][40+$urandom%24] = 1'b1;
+      default: ;
+    endcase
+    if (pick == 5) u_source.send(record.beats, 1 + $urandom % 7, 1'b1, 0);
+    else if (pick == 6) u_source.send(record.beats, 8, 1'b0, 1 + $urandom % 3);
+    else u_source.send_record(record.beats);
+  endtask
+
+  function automatic logic [63:0] random_price();
+    logic [63:0] offset = 64'(int'($urandom % (price_spread + 1)));
+    if (chance(odd_percent)) begin
+      case ($urandom % 3)
+        0: return reference_price * 64'd3;
+        1: return -reference_price;
+        default: return 64'h7FFF_FFFF_FFFF_FFFF;
+      endcase
+    end
+    return reference_price + offset;
+  endfunction
+
+  function automatic logic [39:0] random_quantity();
+    if (chance(odd_percent)) return 40'd2_000_000;
+    return 40'(int'(1 + $urandom % quantity_max));
+  endfunction
 
   // New orders back to back, spread over venues, instruments and accounts
   task automatic traffic_new(input int unsigned records);
@@ -146,14 +214,39 @@ module wptr_tb_strategy #(
     for (int unsigned number = 0; number < records; number++) begin
       int unsigned pick = $urandom % 100;
       repeat ($urandom % (idle_max + 1)) @(posedge clk);
-      if (sent.size() > 0 && pick < cancel_percent) begin
-        cancel(sent[$urandom%sent.size()]);
+      if (chance(malformed_percent)) begin
+        malformed();
+      end else if (sent.size() > 0 && pick < cancel_percent) begin
+        sent_order_t order = sent[$urandom%sent.size()];
+        if (chance(odd_percent)) order.client_id = order.client_id ^ 64'h0080_0000_0000_0000;
+        if (chance(odd_percent)) order.side = !order.side;
+        cancel(order);
       end else if (sent.size() > 0 && pick < cancel_percent + replace_percent) begin
         sent_order_t order = sent[$urandom%sent.size()];
-        replace(order, reference_price + 64'($urandom % 5), 40'(1 + $urandom % 20));
+        if (chance(odd_percent)) order.venue = order.venue + 3'd1;
+        replace(order, random_price(), random_quantity());
+      end else if (sent.size() > 0 && chance(odd_percent)) begin
+        sent_order_t order = sent[$urandom%sent.size()];
+        ingress_record_t record = strategy_record(
+            TYPE_NEW,
+            order.side,
+            order.venue,
+            order.instrument,
+            order.account,
+            order.client_id,
+            order.price,
+            order.quantity,
+            tag_of(
+                TYPE_NEW, order.client_id)
+        );
+        send_strategy(record);
       end else begin
-        new_order(3'($urandom % VENUES), 16'($urandom % instruments), 12'($urandom % accounts),
-                  1'($urandom % 2), reference_price + 64'($urandom % 5), 40'(1 + $urandom % 20));
+        int unsigned instrument = $urandom % instruments;
+        int unsigned account = $urandom % accounts;
+        if (chance(mixed_percent)) instrument = mixed_first + $urandom % mixed_entries;
+        if (chance(mixed_percent)) account = mixed_first + $urandom % mixed_entries;
+        new_order(3'($urandom % VENUES), 16'(instrument), 12'(account), 1'($urandom % 2),
+                  random_price(), random_quantity());
       end
       if (sent.size() > 64) void'(sent.pop_front());
     end

@@ -36,6 +36,7 @@ module wptr_tb_stream_sink #(
 
   // Data stays put while TREADY is low
   always @(posedge clk) begin
+    if (!rst_n) waiting = 1'b0;
     if (waiting && tvalid && (tdata !== held_data || tlast !== held_last)) begin
       $error("%s %0d: TDATA or TLAST changed while TREADY was low",
              IS_RESPONSE ? "response" : "venue", INDEX);
@@ -46,7 +47,7 @@ module wptr_tb_stream_sink #(
              INDEX);
       scoreboard.failures++;
     end
-    waiting   <= tvalid && !tready;
+    waiting   <= rst_n && tvalid && !tready;
     held_data <= tdata;
     held_last <= tlast;
   end
@@ -72,7 +73,7 @@ module wptr_tb_stream_sink #(
           first_cycles.push_back(start);
           last_start   <= start;
           records_seen <= records_seen + 1;
-          if (IS_RESPONSE) scoreboard.response_departed(INDEX, beats, start);
+          if (IS_RESPONSE) scoreboard.response_departed(INDEX, beats, start, longint'(cycle_now));
           else scoreboard.venue_departed(INDEX, beats, start, longint'(cycle_now));
           assembled <= '0;
           assembled_count <= 0;

@@ -22,7 +22,8 @@ module wptr_tb_venue #(
     logic [63:0] handle;
     logic [11:0] account;
     logic [15:0] instrument;
-    logic [39:0] remaining;
+    logic [39:0] total;
+    logic [39:0] filled;
   } book_entry_t;
 
   typedef struct {
@@ -32,16 +33,20 @@ module wptr_tb_venue #(
 
   // BEHAVIOUR KNOBS
   bit answering = 1'b0;
-  int unsigned ack_delay_max = 40;
-  int unsigned fill_percent = 50;
+  int unsigned delay_max = 40;
   int unsigned reject_percent = 5;
+  int unsigned fill_percent = 50;
+  int unsigned second_fill_percent = 30;
+  int unsigned venue_cancel_percent = 5;
   int unsigned cancel_reject_percent = 10;
   int unsigned replace_reject_percent = 20;
   int unsigned overfill_percent = 0;
+  int unsigned bad_report_percent = 0;
 
   book_entry_t book[logic [16:0]];
   scheduled_t schedule[$];
   int unsigned records_taken;
+  int unsigned reports_planned;
 
   wptr_tb_stream_sink #(
       .IS_RESPONSE(1'b0),
@@ -69,22 +74,100 @@ module wptr_tb_venue #(
       .tlast    (report_tlast)
   );
 
-  function automatic record_t report_beats(input logic [7:0] kind, input book_entry_t entry,
-                                           input logic [39:0] quantity);
-    ingress_record_t record = report_record(
-        kind, entry.instrument, entry.account, entry.handle, 64'd0, quantity, 64'(records_taken)
-    );
-    return record.beats;
+  function automatic bit chance(input int unsigned percent);
+    return ($urandom % 100) < percent;
   endfunction
 
   // Reports leave in due order, a later one never overtakes
   function automatic void plan(input logic [7:0] kind, input book_entry_t entry,
                                input logic [39:0] quantity);
     scheduled_t item;
+    ingress_record_t record;
     longint after = (schedule.size() > 0) ? schedule[$].due : longint'(cycle_now);
-    item.due   = after + 1 + longint'($urandom % ack_delay_max);
-    item.beats = report_beats(kind, entry, quantity);
+    int unsigned delay = $urandom % (delay_max + 1);
+    record = report_record(
+        kind,
+        entry.instrument,
+        entry.account,
+        entry.handle,
+        64'd0,
+        quantity,
+        {
+          32'(VENUE), 32'(reports_planned)
+        }
+    );
+    reports_planned++;
+    item.due   = after + 1 + longint'(delay);
+    item.beats = record.beats;
     schedule.push_back(item);
+  endfunction
+
+  // A report the gate discards: a wrong echo, a set reserved bit or a stale generation
+  function automatic void plan_bad(input book_entry_t entry);
+    scheduled_t item;
+    ingress_record_t record;
+    handle_t handle = entry.handle;
+    longint after = (schedule.size() > 0) ? schedule[$].due : longint'(cycle_now);
+    record = report_record(
+        TYPE_ACK,
+        entry.instrument,
+        entry.account,
+        entry.handle,
+        64'd0,
+        40'd0,
+        {
+          32'(VENUE), 32'(reports_planned)
+        }
+    );
+    reports_planned++;
+    case ($urandom % 4)
+      0: record.beats[0][59:48] = record.beats[0][59:48] ^ 12'h800;
+      1: record.beats[0][8] = 1'b1;
+      2: begin
+        handle.generation = handle.generation + 16'd1;
+        record.beats[1]   = handle;
+      end
+      default: record.beats[1][20] = 1'b1;
+    endcase
+    item.due   = after + 1;
+    item.beats = record.beats;
+    schedule.push_back(item);
+  endfunction
+
+  function automatic logic [39:0] random_part(input logic [39:0] remaining);
+    int unsigned pick = 1 + $urandom % int'(remaining);
+    return 40'(pick);
+  endfunction
+
+  // Fills and an unsolicited cancel of a working order
+  function automatic void plan_activity(input logic [16:0] slot);
+    book_entry_t entry = book[slot];
+    logic [39:0] remaining = entry.total - entry.filled;
+    if (chance(fill_percent)) begin
+      logic [39:0] fill = random_part(remaining);
+      if (chance(overfill_percent)) fill = remaining + 40'd1;
+      plan(TYPE_FILL, entry, fill);
+      if (fill >= remaining) begin
+        book.delete(slot);
+        return;
+      end
+      book[slot].filled = entry.filled + fill;
+      entry = book[slot];
+      remaining = entry.total - entry.filled;
+      if (chance(second_fill_percent)) begin
+        fill = random_part(remaining);
+        plan(TYPE_FILL, entry, fill);
+        if (fill >= remaining) begin
+          book.delete(slot);
+          return;
+        end
+        book[slot].filled = entry.filled + fill;
+      end
+    end
+    if (chance(venue_cancel_percent)) begin
+      plan(TYPE_CANCELED, book[slot], '0);
+      book.delete(slot);
+    end
   endfunction
 
   // VENUE RECORDS IN
@@ -99,7 +182,7 @@ module wptr_tb_venue #(
         automatic record_t beats = u_sink.records.pop_front();
         automatic header_t header = beats[0];
         automatic handle_t handle = beats[1];
-        book_entry_t entry;
+        automatic book_entry_t entry;
         void'(u_sink.first_cycles.pop_front());
         records_taken++;
         if (!answering) continue;
@@ -108,26 +191,21 @@ module wptr_tb_venue #(
             entry.handle = beats[1];
             entry.account = header.account;
             entry.instrument = header.instrument;
-            entry.remaining = beats[3][39:0];
-            book[handle.slot] = entry;
-            if (($urandom % 100) < reject_percent) begin
+            entry.total = beats[3][39:0];
+            entry.filled = '0;
+            if (chance(bad_report_percent)) plan_bad(entry);
+            if (chance(reject_percent)) begin
               plan(TYPE_REJECTED, entry, '0);
-              book.delete(handle.slot);
             end else begin
+              book[handle.slot] = entry;
               plan(TYPE_ACK, entry, '0);
-              if (($urandom % 100) < fill_percent) begin
-                automatic logic [39:0] fill = 40'(1 + $urandom % int'(entry.remaining));
-                if (($urandom % 100) < overfill_percent) fill = entry.remaining + 40'd1;
-                plan(TYPE_FILL, entry, fill);
-                if (fill >= entry.remaining) book.delete(handle.slot);
-                else book[handle.slot].remaining = entry.remaining - fill;
-              end
+              plan_activity(handle.slot);
             end
           end
           TYPE_VENUE_CANCEL: begin
             if (book.exists(handle.slot)) begin
               entry = book[handle.slot];
-              if (($urandom % 100) < cancel_reject_percent) begin
+              if (chance(cancel_reject_percent)) begin
                 plan(TYPE_CANCEL_REJECT, entry, '0);
               end else begin
                 plan(TYPE_CANCELED, entry, '0);
@@ -138,11 +216,16 @@ module wptr_tb_venue #(
           TYPE_VENUE_REPLACE: begin
             if (book.exists(handle.slot)) begin
               entry = book[handle.slot];
-              if (($urandom % 100) < replace_reject_percent) begin
+              if (chance(replace_reject_percent)) begin
                 plan(TYPE_REPLACE_REJECT, entry, '0);
               end else begin
                 plan(TYPE_REPLACE_ACK, entry, '0);
-                book[handle.slot].remaining = beats[3][39:0];
+                if (beats[3][39:0] <= entry.filled) begin
+                  book.delete(handle.slot);
+                end else begin
+                  book[handle.slot].total = beats[3][39:0];
+                  plan_activity(handle.slot);
+                end
               end
             end
           end

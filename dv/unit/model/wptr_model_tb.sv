@@ -39,6 +39,8 @@ module wptr_model_tb;
     bit invariants_each_step;
     bit ptp_forced;
     bit errors_expected;
+    bit report_early;  // send reports without waiting for the venue
+    longint accepted_cycle[int unsigned];
     logic [63:0] ptp_value;
     int unsigned checks;
     int unsigned transactions;
@@ -64,7 +66,7 @@ module wptr_model_tb;
       words8_t words = '0;
       words[0] = {
         entry.multiplier,
-        4'd0,
+        3'd0,
         entry.exponent,
         entry.venue_mask,
         6'd0,
@@ -121,7 +123,7 @@ module wptr_model_tb;
       entry.tick_table = 8'd0;
       entry.trading_state = STATE_OPEN;
       entry.venue_mask = 8'hFF;
-      entry.exponent = -4'sd2;
+      entry.exponent = -5'sd2;
       entry.multiplier = 32'd1;
       entry.max_quantity = 40'd1_000_000;
       entry.lot_inverse = 64'd1;
@@ -231,6 +233,8 @@ module wptr_model_tb;
       invariants_each_step = 1'b1;
       ptp_forced = 1'b0;
       errors_expected = 1'b0;
+      report_early = 1'b0;
+      accepted_cycle.delete();
       model.strategy_link_change(0, 8'hFF);
       model.venue_link_change(0, 8'hFF);
       model.control_write(0, 32'd1);
@@ -405,6 +409,7 @@ module wptr_model_tb;
       beats = '0;
       run(5'(order.port), record, slot, generation, '0, '0);
       if (reason == REASON_ACCEPTED) begin
+        accepted_cycle[int'(slot)] = now - 1;
         order.handle = handle_word(slot, generation, epoch_expected);
         beats[0] = header_word(TYPE_VENUE_NEW, order.side, order.port, order.venue,
                                order.instrument, order.account);
@@ -520,6 +525,12 @@ module wptr_model_tb;
                     input logic [7:0] outcome);
       handle_t handle;
       handle = record.beats[1];
+      // A venue answers 24 or more cycles after the new order
+      if (!report_early && accepted_cycle.exists(
+              int'(handle.slot)
+          ) && now < accepted_cycle[int'(handle.slot)] + 24) begin
+        now = accepted_cycle[int'(handle.slot)] + 24;
+      end
       run(SOURCE_REPORT_BASE + 5'(venue), record, '0, '0, '0, '0);
       expect_audit(record.beats[0][7:0], outcome, handle.slot, handle.generation);
       expect_silent();

@@ -475,6 +475,7 @@ endtask
 task scenario_report_discards();
   order_ref_t order;
   order_ref_t second;
+  order_ref_t third;
   ingress_record_t base;
   ingress_record_t bad;
   handle_t handle;
@@ -557,6 +558,19 @@ task scenario_report_discards();
   report(order, TYPE_FILL, 40'd10, OUTCOME_APPLIED);
   exposure(12'd46, 16'd30, 1'b1, 64'd5, 64'd0, 64'd10, 128'd1_000_000_000);
   expect_value("reports discarded", 256'(model.reports_discarded), 256'd21);
+
+  // Handle bits [31:17], then a report younger than 24 cycles
+  bad = base;
+  bad.beats[1] = order.handle | (64'd1 << 20);
+  report_raw(3'd4, bad, OUTCOME_MALFORMED);
+  third = order_of(3'd0, 3'd4, 16'd30, 12'd46, 1'b0, 64'd3, 64'd20, 40'd5);
+  new_order(third, REASON_ACCEPTED);
+  report_early = 1'b1;
+  now = now + 22;
+  report(third, TYPE_ACK, 40'd0, OUTCOME_NO_ORDER);
+  report_early = 1'b0;
+  report(third, TYPE_CANCELED, 40'd0, OUTCOME_APPLIED);
+  expect_value("reports discarded", 256'(model.reports_discarded), 256'd23);
   end_scenario();
 endtask
 
@@ -808,7 +822,7 @@ task scenario_overflow_edge();
   begin_scenario("notional overflow edge");
   instrument = default_instrument();
   instrument.multiplier = 32'd70_463_489;
-  instrument.exponent = -4'sd4;
+  instrument.exponent = -5'sd4;
   instrument.max_quantity = '1;
   instrument.collar_bp = 16'd10000;
   put_instrument(34, instrument);
