@@ -111,6 +111,17 @@ module wptr_bank
   assign bank_csr_commit_busy  = request_count_q != '0 || drain_count_q != '0;
   assign bank_csr_commit_ready = commit_ready;
 
+  // READY GATING
+  // The readies come from flops that can hold a power-up value until the
+  // first edge of a reset that is already low, so the reset masks them too.
+  logic write_awready;
+  logic write_wready;
+  logic read_arready;
+
+  assign s_axi_load_awready = write_awready && rst_n;
+  assign s_axi_load_wready  = write_wready && rst_n;
+  assign s_axi_load_arready = read_arready && rst_n;
+
   // WRITE BURSTS
   // A new burst waits while a commit is requested, so a stream of bursts
   // cannot put the commit off.
@@ -125,11 +136,11 @@ module wptr_bank
       .s_axi_load_awsize(s_axi_load_awsize),
       .s_axi_load_awburst(s_axi_load_awburst),
       .s_axi_load_awvalid(s_axi_load_awvalid),
-      .s_axi_load_awready(s_axi_load_awready),
+      .s_axi_load_awready(write_awready),
       .s_axi_load_wdata(s_axi_load_wdata),
       .s_axi_load_wstrb(s_axi_load_wstrb),
       .s_axi_load_wvalid(s_axi_load_wvalid),
-      .s_axi_load_wready(s_axi_load_wready),
+      .s_axi_load_wready(write_wready),
       .s_axi_load_bid(s_axi_load_bid),
       .s_axi_load_bresp(s_axi_load_bresp),
       .s_axi_load_bvalid(s_axi_load_bvalid),
@@ -154,7 +165,7 @@ module wptr_bank
       .s_axi_load_arsize(s_axi_load_arsize),
       .s_axi_load_arburst(s_axi_load_arburst),
       .s_axi_load_arvalid(s_axi_load_arvalid),
-      .s_axi_load_arready(s_axi_load_arready),
+      .s_axi_load_arready(read_arready),
       .s_axi_load_rid(s_axi_load_rid),
       .s_axi_load_rdata(s_axi_load_rdata),
       .s_axi_load_rresp(s_axi_load_rresp),
