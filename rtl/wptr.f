@@ -41,6 +41,7 @@ rtl/decision/wptr_decision_operands.sv
 rtl/decision/wptr_decision.sv
 rtl/csr/wptr_csr_pkg.sv
 rtl/csr/wptr_csr_query.sv
+rtl/csr/wptr_csr_counters.sv
 rtl/csr/wptr_csr.sv
 rtl/order/wptr_order_links_pkg.sv
 rtl/order/wptr_order_pkg.sv
@@ -51,6 +52,10 @@ rtl/order/wptr_order_resolve.sv
 rtl/order/wptr_order_decide.sv
 rtl/order/wptr_order_commit.sv
 rtl/order/wptr_order.sv
+rtl/mass_cancel/wptr_mass_cancel_pkg.sv
+rtl/mass_cancel/wptr_mass_cancel_flags.sv
+rtl/mass_cancel/wptr_mass_cancel_credit.sv
+rtl/mass_cancel/wptr_mass_cancel.sv
 rtl/position/wptr_position_pkg.sv
 rtl/position/wptr_position_delay.sv
 rtl/position/wptr_position_scale.sv

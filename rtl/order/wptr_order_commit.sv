@@ -151,6 +151,8 @@ module wptr_order_commit
       links_op_s22.session = track_s22.session;
       links_op_s22.slot = free_head_slot;
       links_op_s22.generation = free_head_generation;
+      links_op_s22.venue = track_s22.venue;
+      links_op_s22.account = track_s22.account;
     end else if (end_commit_s22) begin
       links_op_s22.valid = 1'b1;
       links_op_s22.kind = LINKS_REMOVE;

@@ -12,6 +12,7 @@ rtl/bank/wptr_bank_checker.sv
 rtl/arith/wptr_arith_checker.sv
 rtl/decision/wptr_decision_checker.sv
 rtl/csr/wptr_csr_checker.sv
+rtl/csr/wptr_csr_counters_checker.sv
 rtl/order/wptr_order_checker.sv
 rtl/order/wptr_order_index_checker.sv
 rtl/order/wptr_order_free_checker.sv

@@ -129,6 +129,48 @@ module wptr_top
       .init_done(init_done)
   );
 
+  // HANDSHAKE OUTPUTS
+  // Every valid and ready output is held low while the reset is asserted. In
+  // simulation an asynchronous reset acts only on its edge, so a flop that
+  // powers up set would otherwise offer a handshake at the first clock edge.
+  logic [STRATEGY_PORTS-1:0] s_strategy_tready_raw;
+  logic [VENUE_PORTS-1:0] s_report_tready_raw;
+  logic [VENUE_PORTS-1:0] m_venue_tvalid_raw;
+  logic [STRATEGY_PORTS-1:0] m_response_tvalid_raw;
+  logic feed_ready_raw;
+  logic s_axil_awready_raw;
+  logic s_axil_wready_raw;
+  logic s_axil_bvalid_raw;
+  logic s_axil_arready_raw;
+  logic s_axil_rvalid_raw;
+  logic s_axi_load_awready_raw;
+  logic s_axi_load_wready_raw;
+  logic s_axi_load_bvalid_raw;
+  logic s_axi_load_arready_raw;
+  logic s_axi_load_rvalid_raw;
+  logic m_axi_audit_awvalid_raw;
+  logic m_axi_audit_wvalid_raw;
+  logic m_axi_audit_bready_raw;
+
+  assign s_strategy_tready = s_strategy_tready_raw & {STRATEGY_PORTS{sync_rst_n}};
+  assign s_report_tready = s_report_tready_raw & {VENUE_PORTS{sync_rst_n}};
+  assign m_venue_tvalid = m_venue_tvalid_raw & {VENUE_PORTS{sync_rst_n}};
+  assign m_response_tvalid = m_response_tvalid_raw & {STRATEGY_PORTS{sync_rst_n}};
+  assign feed_ready = feed_ready_raw && sync_rst_n;
+  assign s_axil_awready = s_axil_awready_raw && sync_rst_n;
+  assign s_axil_wready = s_axil_wready_raw && sync_rst_n;
+  assign s_axil_bvalid = s_axil_bvalid_raw && sync_rst_n;
+  assign s_axil_arready = s_axil_arready_raw && sync_rst_n;
+  assign s_axil_rvalid = s_axil_rvalid_raw && sync_rst_n;
+  assign s_axi_load_awready = s_axi_load_awready_raw && sync_rst_n;
+  assign s_axi_load_wready = s_axi_load_wready_raw && sync_rst_n;
+  assign s_axi_load_bvalid = s_axi_load_bvalid_raw && sync_rst_n;
+  assign s_axi_load_arready = s_axi_load_arready_raw && sync_rst_n;
+  assign s_axi_load_rvalid = s_axi_load_rvalid_raw && sync_rst_n;
+  assign m_axi_audit_awvalid = m_axi_audit_awvalid_raw && sync_rst_n;
+  assign m_axi_audit_wvalid = m_axi_audit_wvalid_raw && sync_rst_n;
+  assign m_axi_audit_bready = m_axi_audit_bready_raw && sync_rst_n;
+
   // INGRESS PORTS
   logic [STRATEGY_PORTS-1:0] egress_ingress_slot_return;
   logic [STRATEGY_PORTS-1:0] strategy_arbiter_request;
@@ -149,7 +191,7 @@ module wptr_top
         .init_active(init_active),
         .s_tdata(s_strategy_tdata[port]),
         .s_tvalid(s_strategy_tvalid[port]),
-        .s_tready(s_strategy_tready[port]),
+        .s_tready(s_strategy_tready_raw[port]),
         .s_tlast(s_strategy_tlast[port]),
         .egress_ingress_slot_return(egress_ingress_slot_return[port]),
         .ingress_arbiter_request(strategy_arbiter_request[port]),
@@ -169,7 +211,7 @@ module wptr_top
         .init_active(init_active),
         .s_tdata(s_report_tdata[venue]),
         .s_tvalid(s_report_tvalid[venue]),
-        .s_tready(s_report_tready[venue]),
+        .s_tready(s_report_tready_raw[venue]),
         .s_tlast(s_report_tlast[venue]),
         .egress_ingress_slot_return(1'b0),
         .ingress_arbiter_request(report_arbiter_request[venue]),
@@ -194,7 +236,7 @@ module wptr_top
   logic [RECORD_W-1:0] arbiter_sequencer_record_s0;
   logic arbiter_sequencer_malformed_s0;
 
-  // Mass cancel is not built, so its request is tied off.
+  // Mass cancel is not connected yet, so its request is tied off.
   wptr_arbiter u_arbiter (
       .clk(clk),
       .rst_n(sync_rst_n),
@@ -228,10 +270,10 @@ module wptr_top
   txn_t sequencer_pipeline_txn_s1;
   // verilator lint_off UNUSEDSIGNAL
   logic sequencer_issue;  // checker
-  cycle_t sequencer_cycle_count;  // the counters are not built
   logic sequencer_csr_active_bank;  // STATUS reports the loader's bank
   // verilator lint_on UNUSEDSIGNAL
   sequence_t sequencer_csr_commit_sequence;
+  cycle_t sequencer_cycle_count;
 
   wptr_sequencer #(
       .AUDIT_BUFFER_RECORDS(AUDIT_BUFFER_RECORDS)
@@ -259,6 +301,7 @@ module wptr_top
   logic [LOAD_ENTRY_W-1:0] instrument_bank_read_data;
   logic [LOAD_ENTRY_W-1:0] account_bank_read_data;
   logic csr_bank_commit_request;
+  logic bank_csr_commit_ready;
   logic bank_csr_active_bank;
   logic bank_csr_commit_busy;
 
@@ -272,15 +315,15 @@ module wptr_top
       .s_axi_load_awsize(s_axi_load_awsize),
       .s_axi_load_awburst(s_axi_load_awburst),
       .s_axi_load_awvalid(s_axi_load_awvalid),
-      .s_axi_load_awready(s_axi_load_awready),
+      .s_axi_load_awready(s_axi_load_awready_raw),
       .s_axi_load_wdata(s_axi_load_wdata),
       .s_axi_load_wstrb(s_axi_load_wstrb),
       .s_axi_load_wlast(s_axi_load_wlast),
       .s_axi_load_wvalid(s_axi_load_wvalid),
-      .s_axi_load_wready(s_axi_load_wready),
+      .s_axi_load_wready(s_axi_load_wready_raw),
       .s_axi_load_bid(s_axi_load_bid),
       .s_axi_load_bresp(s_axi_load_bresp),
-      .s_axi_load_bvalid(s_axi_load_bvalid),
+      .s_axi_load_bvalid(s_axi_load_bvalid_raw),
       .s_axi_load_bready(s_axi_load_bready),
       .s_axi_load_arid(s_axi_load_arid),
       .s_axi_load_araddr(s_axi_load_araddr),
@@ -288,18 +331,19 @@ module wptr_top
       .s_axi_load_arsize(s_axi_load_arsize),
       .s_axi_load_arburst(s_axi_load_arburst),
       .s_axi_load_arvalid(s_axi_load_arvalid),
-      .s_axi_load_arready(s_axi_load_arready),
+      .s_axi_load_arready(s_axi_load_arready_raw),
       .s_axi_load_rid(s_axi_load_rid),
       .s_axi_load_rdata(s_axi_load_rdata),
       .s_axi_load_rresp(s_axi_load_rresp),
       .s_axi_load_rlast(s_axi_load_rlast),
-      .s_axi_load_rvalid(s_axi_load_rvalid),
+      .s_axi_load_rvalid(s_axi_load_rvalid_raw),
       .s_axi_load_rready(s_axi_load_rready),
       .bank_load_write(bank_load_write),
       .bank_load_read(bank_load_read),
       .instrument_bank_read_data(instrument_bank_read_data),
       .account_bank_read_data(account_bank_read_data),
       .csr_bank_commit_request(csr_bank_commit_request),
+      .bank_csr_commit_ready(bank_csr_commit_ready),
       .bank_sequencer_commit(bank_sequencer_commit),
       .bank_csr_active_bank(bank_csr_active_bank),
       .bank_csr_commit_busy(bank_csr_commit_busy)
@@ -320,7 +364,7 @@ module wptr_top
       .instrument_decision_ticks_s7(instrument_decision_ticks_s7),
       .instrument_decision_reference_s7(instrument_decision_reference_s7),
       .feed_valid(feed_valid),
-      .feed_ready(feed_ready),
+      .feed_ready(feed_ready_raw),
       .feed_instrument(feed_instrument),
       .feed_price(feed_price),
       .ptp_time(ptp_time),
@@ -399,10 +443,13 @@ module wptr_top
   );
 
   // SESSION LISTS
-  // The list walker of mass cancel and the count registers are not built,
-  // so the results are left unread.
+  // Mass cancel is not connected yet, so the walker port is idle, and no
+  // register shows the list counts.
   // verilator lint_off UNUSEDSIGNAL
+  logic links_walker_read_ready;
   wptr_order_links_pkg::links_result_t links_walker_result_l4;
+  wptr_order_links_pkg::links_remove_t links_walker_remove_l4;
+  wptr_order_links_pkg::links_heads_t links_walker_head;
   wptr_order_links_pkg::links_count_t [STRATEGY_PORTS-1:0] links_csr_session_count;
   // verilator lint_on UNUSEDSIGNAL
 
@@ -410,7 +457,11 @@ module wptr_top
       .clk(clk),
       .rst_n(sync_rst_n),
       .order_links_op_l0(order_links_op_s22),
+      .walker_links_read_l0('0),
+      .links_walker_read_ready(links_walker_read_ready),
       .links_walker_result_l4(links_walker_result_l4),
+      .links_walker_remove_l4(links_walker_remove_l4),
+      .links_walker_head(links_walker_head),
       .links_csr_session_count(links_csr_session_count)
   );
 
@@ -540,11 +591,11 @@ module wptr_top
       .decision_egress_accept_s22(decision_egress_accept_s22),
       .decision_egress_decided_s22(decision_egress_decided_s22),
       .m_venue_tdata(m_venue_tdata),
-      .m_venue_tvalid(m_venue_tvalid),
+      .m_venue_tvalid(m_venue_tvalid_raw),
       .m_venue_tready(m_venue_tready),
       .m_venue_tlast(m_venue_tlast),
       .m_response_tdata(m_response_tdata),
-      .m_response_tvalid(m_response_tvalid),
+      .m_response_tvalid(m_response_tvalid_raw),
       .m_response_tready(m_response_tready),
       .m_response_tlast(m_response_tlast),
       .egress_ingress_slot_return(egress_ingress_slot_return)
@@ -580,17 +631,17 @@ module wptr_top
       .m_axi_audit_awsize(m_axi_audit_awsize),
       .m_axi_audit_awburst(m_axi_audit_awburst),
       .m_axi_audit_awcache(m_axi_audit_awcache),
-      .m_axi_audit_awvalid(m_axi_audit_awvalid),
+      .m_axi_audit_awvalid(m_axi_audit_awvalid_raw),
       .m_axi_audit_awready(m_axi_audit_awready),
       .m_axi_audit_wdata(m_axi_audit_wdata),
       .m_axi_audit_wstrb(m_axi_audit_wstrb),
       .m_axi_audit_wlast(m_axi_audit_wlast),
-      .m_axi_audit_wvalid(m_axi_audit_wvalid),
+      .m_axi_audit_wvalid(m_axi_audit_wvalid_raw),
       .m_axi_audit_wready(m_axi_audit_wready),
       .m_axi_audit_bid(m_axi_audit_bid),
       .m_axi_audit_bresp(m_axi_audit_bresp),
       .m_axi_audit_bvalid(m_axi_audit_bvalid),
-      .m_axi_audit_bready(m_axi_audit_bready),
+      .m_axi_audit_bready(m_axi_audit_bready_raw),
       .csr_audit_ring_base(csr_audit_ring_base),
       .csr_audit_ring_size_log2(csr_audit_ring_size_log2),
       .csr_audit_ring_low_water(csr_audit_ring_low_water),
@@ -606,30 +657,40 @@ module wptr_top
   );
 
   // CONTROL REGISTERS
+  // Mass cancel is not connected yet, so it is never ready and a MASS_CANCEL
+  // write answers SLVERR.
+  // verilator lint_off UNUSEDSIGNAL
+  logic [7:0] csr_arbiter_step_run;
+  logic csr_mass_cancel_request;
+  wptr_csr_pkg::mass_cancel_command_t csr_mass_cancel_command;
+  // verilator lint_on UNUSEDSIGNAL
+
   wptr_csr u_csr (
       .clk(clk),
       .rst_n(sync_rst_n),
       .s_axil_awaddr(s_axil_awaddr),
       .s_axil_awvalid(s_axil_awvalid),
-      .s_axil_awready(s_axil_awready),
+      .s_axil_awready(s_axil_awready_raw),
       .s_axil_wdata(s_axil_wdata),
       .s_axil_wstrb(s_axil_wstrb),
       .s_axil_wvalid(s_axil_wvalid),
-      .s_axil_wready(s_axil_wready),
+      .s_axil_wready(s_axil_wready_raw),
       .s_axil_bresp(s_axil_bresp),
-      .s_axil_bvalid(s_axil_bvalid),
+      .s_axil_bvalid(s_axil_bvalid_raw),
       .s_axil_bready(s_axil_bready),
       .s_axil_araddr(s_axil_araddr),
       .s_axil_arvalid(s_axil_arvalid),
-      .s_axil_arready(s_axil_arready),
+      .s_axil_arready(s_axil_arready_raw),
       .s_axil_rdata(s_axil_rdata),
       .s_axil_rresp(s_axil_rresp),
-      .s_axil_rvalid(s_axil_rvalid),
+      .s_axil_rvalid(s_axil_rvalid_raw),
       .s_axil_rready(s_axil_rready),
       .init_done(init_done),
       .bank_csr_active_bank(bank_csr_active_bank),
       .bank_csr_commit_busy(bank_csr_commit_busy),
+      .bank_csr_commit_ready(bank_csr_commit_ready),
       .sequencer_csr_commit_sequence(sequencer_csr_commit_sequence),
+      .sequencer_csr_cycle_count(sequencer_cycle_count),
       .audit_csr_producer(audit_csr_producer),
       .audit_csr_dropped(audit_csr_dropped),
       .audit_csr_fail_closed(audit_csr_fail_closed),
@@ -644,6 +705,7 @@ module wptr_top
       .csr_bank_commit_request(csr_bank_commit_request),
       .csr_account_kill(csr_account_kill),
       .csr_arbiter_report_run(csr_arbiter_report_run),
+      .csr_arbiter_step_run(csr_arbiter_step_run),
       .csr_audit_ring_base(csr_audit_ring_base),
       .csr_audit_ring_size_log2(csr_audit_ring_size_log2),
       .csr_audit_ring_low_water(csr_audit_ring_low_water),
@@ -653,6 +715,11 @@ module wptr_top
       .csr_rate_session_interval(csr_rate_session_interval),
       .csr_rate_session_burst(csr_rate_session_burst),
       .csr_rate_write(csr_rate_write),
+      .csr_mass_cancel_request(csr_mass_cancel_request),
+      .csr_mass_cancel_command(csr_mass_cancel_command),
+      .mass_cancel_csr_ready(1'b0),
+      .mass_cancel_csr_busy(1'b0),
+      .mass_cancel_csr_done(1'b0),
       .csr_arbiter_query_request(csr_arbiter_query_request),
       .csr_arbiter_query_account(csr_arbiter_query_account),
       .csr_arbiter_query_instrument(csr_arbiter_query_instrument),

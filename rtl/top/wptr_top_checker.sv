@@ -29,14 +29,15 @@ module wptr_top_checker
     input logic                      m_axi_audit_bready,
 
     // SEQUENCING
-    input logic [   VENUE_PORTS-1:0] arbiter_report_grant,
-    input logic [STRATEGY_PORTS-1:0] arbiter_strategy_grant,
-    input logic                      arbiter_mass_cancel_grant,
-    input logic                      arbiter_csr_query_grant,
-    input logic                      arbiter_sequencer_valid_s0,
-    input logic                      sequencer_issue,
+    input logic     [   VENUE_PORTS-1:0] arbiter_report_grant,
+    input logic     [STRATEGY_PORTS-1:0] arbiter_strategy_grant,
+    input logic                          arbiter_mass_cancel_grant,
+    input logic                          arbiter_csr_query_grant,
+    input logic                          arbiter_sequencer_valid_s0,
+    input logic                          sequencer_issue,
     // verilator lint_off UNUSEDSIGNAL
-    input txn_t                      sequencer_pipeline_txn_s1
+    input txn_t                          sequencer_pipeline_txn_s1,
+    input decided_t                      decision_egress_decided_s22
     // verilator lint_on UNUSEDSIGNAL
 );
 
@@ -80,6 +81,10 @@ module wptr_top_checker
         s_axi_load_arready,
         m_axi_audit_bready
     );
+
+  // Also in the reset itself, which the property above leaves out
+  assert property (@(posedge clk) !rst_n |-> !any_ready)
+  else $error("ready while the reset is asserted");
 
   assert property (@(posedge clk) disable iff (!rst_n) init_done == !sweep)
   else $error("init_done %b in cycle %0d", init_done, cycle_q);
@@ -162,6 +167,198 @@ module wptr_top_checker
   assert property (@(posedge clk) disable iff (!rst_n) sweep |-> !grant_any)
   else $error("grant in cycle %0d of the sweep", cycle_q);
 
+  // EVERY TRANSACTION DECIDED ONCE
+  // Stage 22 carries exactly the transactions issued 21 cycles before, in order.
+  txn_t decided_txn;
+  logic strategy_decided;
+  logic [2:0] decided_source_class;
+
+  assign decided_txn = decision_egress_decided_s22.txn;
+  assign strategy_decided = decided_txn.valid && decided_txn.source < SOURCE_REPORT_BASE;
+
+  typedef struct packed {
+    logic      valid;
+    source_t   source;
+    sequence_t sequence_number;
+  } issued_t;
+
+  issued_t issued_stage[STAGE_TXN:STAGE_F1];
+  logic [STAGE_F1:STAGE_TXN] issued_known;
+
+  assign issued_stage[STAGE_TXN] = '{
+          valid: sequencer_issue,
+          source: sequencer_pipeline_txn_s1.source,
+          sequence_number: sequencer_pipeline_txn_s1.sequence_number
+      };
+  assign issued_known[STAGE_TXN] = 1'b1;
+
+  for (genvar stage = STAGE_TXN + 1; stage <= STAGE_F1; stage++) begin : g_issued
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        issued_stage[stage] <= '0;
+        issued_known[stage] <= 1'b0;
+      end else begin
+        issued_stage[stage] <= issued_stage[stage-1];
+        issued_known[stage] <= issued_known[stage-1];
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issued_known[STAGE_F1] |-> decided_txn.valid == issued_stage[STAGE_F1].valid)
+  else
+    $error("stage 22 valid %b against issue %b", decided_txn.valid, issued_stage[STAGE_F1].valid);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issued_known[STAGE_F1] && decided_txn.valid |->
+      decided_txn.sequence_number == issued_stage[STAGE_F1].sequence_number
+      && decided_txn.source == issued_stage[STAGE_F1].source)
+  else
+    $error(
+        "stage 22 holds sequence %0d source %0d, issued sequence %0d source %0d",
+        decided_txn.sequence_number,
+        decided_txn.source,
+        issued_stage[STAGE_F1].sequence_number,
+        issued_stage[STAGE_F1].source
+    );
+
+  // A strategy record leaves as one venue record or one response, never both
+  assert property (@(posedge clk) disable iff (!rst_n)
+      strategy_decided |->
+      decision_egress_decided_s22.send_venue != decision_egress_decided_s22.send_response)
+  else
+    $error(
+        "strategy sequence %0d: venue %b response %b",
+        decided_txn.sequence_number,
+        decision_egress_decided_s22.send_venue,
+        decision_egress_decided_s22.send_response
+    );
+
+  // Reports and queries send nothing
+  assign decided_source_class = {
+    decided_txn.source == SOURCE_HOST_QUERY,
+    decided_txn.source == SOURCE_MASS_CANCEL,
+    decided_txn.source >= SOURCE_REPORT_BASE && decided_txn.source < SOURCE_MASS_CANCEL
+  };
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      decided_txn.valid && (decided_source_class[0] || decided_source_class[2]) |->
+      !decision_egress_decided_s22.send_venue && !decision_egress_decided_s22.send_response)
+  else
+    $error(
+        "sequence %0d from source %0d sends a record",
+        decided_txn.sequence_number,
+        decided_txn.source
+    );
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      decided_txn.valid && decided_source_class[1] |-> !decision_egress_decided_s22.send_response)
+  else $error("mass-cancel step %0d sends a response", decided_txn.sequence_number);
+
+  // EVERY DECIDED RECORD LEAVES ONCE, IN ORDER
+  // A count per output port of records decided and not yet gone. A record
+  // counts from stage 24, when its first beat is due, so it may leave only
+  // while one is owed, and a port that owes one presents it. Sequence numbers
+  // rise along each port.
+  localparam int unsigned OWED_W = 8;
+  localparam int unsigned RESPONSE_SEQUENCE_BEAT = 2;
+  localparam int unsigned VENUE_SEQUENCE_BEAT = 5;
+
+  venue_t decided_venue;
+
+  assign decided_venue = decision_egress_decided_s22.venue_type == TYPE_VENUE_NEW ?
+      decided_txn.venue : decision_egress_decided_s22.order_venue;
+
+  for (genvar port = 0; port < STRATEGY_PORTS; port++) begin : g_response_owed
+    logic [OWED_W-1:0] owed_q;
+    logic [2:0] beat_q;
+    logic pushed;
+    logic pushed_q;
+    logic left;
+    logic seen_q;
+    sequence_t last_q;
+
+    assign pushed = decided_txn.valid && decision_egress_decided_s22.send_response
+        && decided_txn.session == session_t'(port);
+    assign left = m_response_tvalid[port] && m_response_tready[port] && m_response_tlast[port];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        owed_q   <= '0;
+        pushed_q <= 1'b0;
+        beat_q   <= '0;
+        seen_q   <= 1'b0;
+        last_q   <= '0;
+      end else begin
+        pushed_q <= pushed;
+        owed_q   <= owed_q + OWED_W'(pushed_q) - OWED_W'(left);
+        if (m_response_tvalid[port] && m_response_tready[port]) begin
+          beat_q <= beat_q + 1'b1;
+          if (beat_q == 3'(RESPONSE_SEQUENCE_BEAT)) begin
+            seen_q <= 1'b1;
+            last_q <= m_response_tdata[port];
+          end
+        end
+      end
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n) left |-> owed_q != '0)
+    else $error("response port %0d: record left with none owed", port);
+
+    assert property (@(posedge clk) disable iff (!rst_n) owed_q != '0 |-> m_response_tvalid[port])
+    else $error("response port %0d: %0d records owed and none presented", port, owed_q);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        m_response_tvalid[port] && beat_q == 3'(RESPONSE_SEQUENCE_BEAT) && seen_q |->
+        m_response_tdata[port] > last_q)
+    else $error("response port %0d: sequence %0d after %0d", port, m_response_tdata[port], last_q);
+  end
+
+  for (genvar venue = 0; venue < VENUE_PORTS; venue++) begin : g_venue_owed
+    logic [OWED_W-1:0] owed_q;
+    logic [2:0] beat_q;
+    logic pushed;
+    logic pushed_q;
+    logic left;
+    logic seen_q;
+    sequence_t last_q;
+
+    assign pushed = decided_txn.valid && decision_egress_decided_s22.send_venue
+        && decided_venue == venue_t'(venue);
+    assign left = m_venue_tvalid[venue] && m_venue_tready[venue] && m_venue_tlast[venue];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        owed_q   <= '0;
+        pushed_q <= 1'b0;
+        beat_q   <= '0;
+        seen_q   <= 1'b0;
+        last_q   <= '0;
+      end else begin
+        pushed_q <= pushed;
+        owed_q   <= owed_q + OWED_W'(pushed_q) - OWED_W'(left);
+        if (m_venue_tvalid[venue] && m_venue_tready[venue]) begin
+          beat_q <= beat_q + 1'b1;
+          if (beat_q == 3'(VENUE_SEQUENCE_BEAT)) begin
+            seen_q <= 1'b1;
+            last_q <= m_venue_tdata[venue];
+          end
+        end
+      end
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n) left |-> owed_q != '0)
+    else $error("venue port %0d: record left with none owed", venue);
+
+    assert property (@(posedge clk) disable iff (!rst_n) owed_q != '0 |-> m_venue_tvalid[venue])
+    else $error("venue port %0d: %0d records owed and none presented", venue, owed_q);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        m_venue_tvalid[venue] && beat_q == 3'(VENUE_SEQUENCE_BEAT) && seen_q |->
+        m_venue_tdata[venue] > last_q)
+    else $error("venue port %0d: sequence %0d after %0d", venue, m_venue_tdata[venue], last_q);
+  end
+
 endmodule
 
 bind wptr_top wptr_top_checker u_wptr_top_checker (
@@ -192,5 +389,6 @@ bind wptr_top wptr_top_checker u_wptr_top_checker (
     .arbiter_csr_query_grant(arbiter_csr_query_grant),
     .arbiter_sequencer_valid_s0(arbiter_sequencer_valid_s0),
     .sequencer_issue(sequencer_issue),
-    .sequencer_pipeline_txn_s1(sequencer_pipeline_txn_s1)
+    .sequencer_pipeline_txn_s1(sequencer_pipeline_txn_s1),
+    .decision_egress_decided_s22(decision_egress_decided_s22)
 );

@@ -395,6 +395,8 @@ module wptr_order_tb;
           links_expected.session = record.txn.session;
           links_expected.slot = handle_s22.slot;
           links_expected.generation = handle_s22.generation;
+          links_expected.venue = record.txn.venue;
+          links_expected.account = record.txn.account;
         end else if (record.valid && record.kind == KIND_REPORT && expected.report.ends) begin
           links_expected.valid = 1'b1;
           links_expected.kind = LINKS_REMOVE;
