@@ -76,16 +76,22 @@ module wptr_bank
   logic write_active;
   logic write_may_issue;
   logic commit_take;
+  logic commit_eligible;
+  logic take_waiting;
   logic loader_hold;
   logic request_count_full;
   logic commit_ready;
   logic request_accept;
 
-  assign commit_take = ready_enable_q && !init_active && request_count_q != '0 &&
-      !write_active && drain_count_q == '0;
+  // A request is taken in its own handshake cycle when nothing holds it.
+  // Ready looks only at requests already queued, so that the refusal does
+  // not loop back through the incoming request.
+  assign commit_eligible = ready_enable_q && !init_active && !write_active && drain_count_q == '0;
+  assign take_waiting = commit_eligible && request_count_q != '0;
+  assign commit_take = take_waiting || (commit_eligible && csr_bank_commit_request);
   assign loader_hold = commit_take || drain_count_q != '0;
   assign request_count_full = request_count_q == '1;
-  assign commit_ready = !request_count_full || commit_take;
+  assign commit_ready = !request_count_full || take_waiting;
   assign request_accept = csr_bank_commit_request && commit_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -108,7 +114,7 @@ module wptr_bank
 
   assign bank_sequencer_commit = commit_take;
   assign bank_csr_active_bank  = active_bank_q;
-  assign bank_csr_commit_busy  = request_count_q != '0 || drain_count_q != '0;
+  assign bank_csr_commit_busy  = request_count_q != '0 || drain_count_q != '0 || commit_take;
   assign bank_csr_commit_ready = commit_ready;
 
   // READY GATING

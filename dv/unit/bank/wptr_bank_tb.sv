@@ -291,6 +291,10 @@ module wptr_bank_tb;
   localparam int PENDING_COMMITS = 3;  // requests the bank can hold
   bit model_commit_ready;
   bit model_full_take;  // a full count gives a commit in this cycle
+  bit current_request_taken;  // the request of this cycle was taken at once
+  bit model_commit_eligible;  // nothing holds a commit back in this cycle
+  bit model_take_waiting;  // a queued request is taken in this cycle
+  int unsigned same_cycle_takes;
 
   function automatic bit in_drain(longint at_cycle);
     return any_take && at_cycle >= last_take && at_cycle < last_take + DRAIN_CYCLES;
@@ -318,8 +322,13 @@ module wptr_bank_tb;
     ready_enable = cycle >= 1;
 
     // commit
-    expected_take = ready_enable && !init_active && requests_before(cycle) != 0 &&
-        !model_write_open && !(any_take && cycle < last_take + DRAIN_CYCLES);
+    // Ready counts only the requests already queued. A request raised in
+    // this cycle after the check is taken at once when nothing holds it back
+    // (request_commit checks that).
+    model_commit_eligible = ready_enable && !init_active && !model_write_open &&
+        !(any_take && cycle < last_take + DRAIN_CYCLES);
+    expected_take = model_commit_eligible && requests_before(cycle) != 0;
+    model_take_waiting = expected_take;
     if (commit !== expected_take) begin
       $fatal(1, "cycle %0d: commit %b, expected %b (requests %0d, write open %b, last take %0d)",
              cycle, commit, expected_take, requests_before(cycle), model_write_open, last_take);
@@ -340,8 +349,10 @@ module wptr_bank_tb;
       $fatal(1, "cycle %0d: commit_ready %b with %0d pending, take %b", cycle, commit_ready,
              requests_before(cycle), expected_take);
     end
+    current_request_taken = 1'b0;
     if (expected_take) begin
-      void'(commit_requests.pop_front());
+      if (requests_before(cycle) != 0) void'(commit_requests.pop_front());
+      else current_request_taken = 1'b1;
       if (any_take && cycle == last_take + DRAIN_CYCLES) held_commits++;
       last_take = cycle;
       any_take  = 1'b1;
@@ -543,7 +554,7 @@ module wptr_bank_tb;
       end
     end
 
-    if (commit_request) commit_requests.push_back(cycle);
+    if (commit_request && !current_request_taken) commit_requests.push_back(cycle);
   endtask
 
   // MASTER
@@ -737,8 +748,13 @@ module wptr_bank_tb;
       end
       default: begin  // exponent above zero or below -9 in one entry
         int entries;
-        int exponent = $urandom_range(0, 1) != 0 ? int'($urandom_range(1, 15)) :
-            -int'($urandom_range(10, 16));
+        int exponent = $urandom_range(
+            0, 1
+        ) != 0 ? int'($urandom_range(
+            1, 15
+        )) : -int'($urandom_range(
+            10, 16
+        ));
         burst =
             good_write(TABLE_INSTRUMENT, $urandom_range(0, INSTRUMENTS - 4), $urandom_range(1, 3));
         entries = (int'(burst.length) + 1) / 8;
@@ -796,6 +812,18 @@ module wptr_bank_tb;
     if (model_commit_ready) begin
       commit_request = 1'b1;
       if (model_full_take) full_take_requests++;
+      if (model_commit_eligible && !model_take_waiting) begin
+        #1;
+        if (!commit || !commit_busy) begin
+          $fatal(1, "cycle %0d: request not taken in its own cycle", cycle);
+        end
+        current_request_taken = 1'b1;
+        if (any_take && cycle == last_take + DRAIN_CYCLES) held_commits++;
+        last_take = cycle;
+        any_take  = 1'b1;
+        commits_taken++;
+        same_cycle_takes++;
+      end
     end else begin
       commits_refused++;
     end
@@ -1003,6 +1031,8 @@ module wptr_bank_tb;
              entries_refused, commits_taken, beats_read);
     $display("commit requests refused %0d, queued while full in a take cycle %0d", commits_refused,
              full_take_requests);
+    $display("commits taken in their own request cycle %0d", same_cycle_takes);
+    if (same_cycle_takes == 0) $fatal(1, "no commit taken in its own request cycle");
     $display("TEST PASSED");
     $finish;
   end
