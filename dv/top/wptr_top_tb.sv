@@ -14,13 +14,13 @@ module wptr_top_tb;
 
   // CLOCK, RESET AND CYCLE COUNT
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;  // the reset task makes a falling edge at time 0
   logic [63:0] cycle_now;  // count of the cycle in progress, -1 before cycle 0
   logic [1:0] edges_high;
   logic [63:0] ptp_time;
   logic [63:0] ptp_picoseconds;
 
-  always #HALF_PERIOD_PS clk = !clk;
+  always #(HALF_PERIOD_PS * 1ps) clk = !clk;
 
   // The cycle that begins at the second edge with rst_n sampled high is cycle 0
   always @(posedge clk or negedge rst_n) begin
@@ -390,6 +390,9 @@ module wptr_top_tb;
   end
 
   `include "wptr_top_tb_tests.svh"
+  `include "wptr_top_tb_directed.svh"
+  `include "wptr_top_tb_targets.svh"
+  `include "wptr_top_tb_rate.svh"
 
   initial begin
     string test_name;
@@ -397,6 +400,7 @@ module wptr_top_tb;
     scoreboard = new();
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    configure_test(test_name);
     reset_gate();
     bring_up();
     case (test_name)
@@ -407,6 +411,31 @@ module wptr_top_tb;
       "kill_pipeline": test_kill_pipeline();
       "audit_ring": test_audit_ring();
       "reset_traffic": test_reset_traffic();
+      "fill_replace_adjacent": test_fill_replace_adjacent();
+      "replace_after_ack": test_replace_after_ack();
+      "chase_new_order": test_chase_new_order();
+      "replace_fill_reject": test_replace_fill_reject();
+      "replace_ack_raise": test_replace_ack_raise();
+      "replace_ack_empty": test_replace_ack_empty();
+      "duplicate_between": test_duplicate_between();
+      "venue_cancel_reject": test_venue_cancel_reject();
+      "old_epoch": test_old_epoch();
+      "commit_between": test_commit_between();
+      "event_edges": test_event_edges();
+      "rate_burst_edge": test_rate_burst_edge();
+      "rate_extremes": test_rate_extremes();
+      "rate_commit": test_rate_commit();
+      "rate_same_account": test_rate_same_account();
+      "rate_replace_cancel": test_rate_replace_cancel();
+      "query_exposure": test_query_exposure();
+      "line_rate": test_line_rate();
+      "latency_sweep": test_latency_sweep();
+      "kill_bound": test_kill_bound();
+      "commit_no_gap": test_commit_no_gap();
+      "notional_edge": test_notional_edge();
+      "bucket_full_release": test_bucket_full_release();
+      "stale_edge": test_stale_edge();
+      "reset_ports": test_reset_ports();
       default: $fatal(1, "no test named %s", test_name);
     endcase
     drain();
