@@ -47,7 +47,11 @@ UNIT_TOPS := \
   wptr_decision \
   wptr_csr \
   wptr_order_links \
-  wptr_rate
+  wptr_order \
+  wptr_position \
+  wptr_mass_cancel \
+  wptr_rate \
+  wptr_top
 LINT_TOPS ?= $(PRIMITIVE_TOPS) $(UNIT_TOPS)
 ELAB_TOPS ?= $(LINT_TOPS)
 
@@ -85,11 +89,16 @@ SHARED_SOURCES := $(shell find rtl dv/model dv/common -type f 2>/dev/null)
 # A failed build is retried on the next run even if nothing changed.
 FAILED_BUILDS := $(shell grep -lx failed $(BUILD)/test/*/build.status 2>/dev/null)
 
+# The top-level testbench calls its clocked tasks from many places, and
+# Verilator copies each call into one large function, so its C++ is compiled
+# without optimization to keep the build within minutes.
+BUILD_FLAGS_top := -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
+
 define test_build_rule
 $(BUILD)/test/$(1)/build.status: $(wildcard $(2)/*) $(SHARED_SOURCES)
 	@mkdir -p $(BUILD)/test/$(1)
 	@echo "build $(1)"
-	@if $(VERILATOR) $(VERILATOR_TEST_FLAGS) -f $(2)/sim.f --top-module wptr_$(1)_tb \
+	@if $(VERILATOR) $(VERILATOR_TEST_FLAGS) $(BUILD_FLAGS_$(1)) -f $(2)/sim.f --top-module wptr_$(1)_tb \
 	    --Mdir $(BUILD)/test/$(1)/obj -o Vtb >$(BUILD)/test/$(1)/build.log 2>&1; then \
 	  echo ok >$$@; \
 	else \
@@ -116,7 +125,7 @@ TEST_RESULTS := $(foreach name,$(TESTS),$(foreach seed,$(call test_seeds,$(name)
 $(FAILED_BUILDS): FORCE
 
 # TARGETS
-.PHONY: ci test lint elab mutants clean FORCE
+.PHONY: ci test lint elab mutants formal clean FORCE
 
 # Every stage runs, one after another, and ci fails if any of them failed.
 ci:
@@ -153,8 +162,12 @@ MUTANT_JOBS ?= 4
 mutants:
 	@MUTANT_JOBS=$(MUTANT_JOBS) VERILATOR_JOBS=$(VERILATOR_JOBS) $(PYTHON) scripts/mutants.py run
 
+# SymbiYosys proofs at small sizes, one line per proof
+formal:
+	@FORMAL_BUILD=$(BUILD)/formal scripts/formal
+
 clean:
-	rm -rf $(BUILD)/test $(BUILD)/elab $(BUILD)/mutants
+	rm -rf $(BUILD)/test $(BUILD)/elab $(BUILD)/mutants $(BUILD)/formal
 
 FORCE:
 
