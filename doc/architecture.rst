@@ -317,6 +317,13 @@ instances.
      - 2
      - fakeregfile_128x64, 1,024 x 1 = 1,024
      - Updated after D
+   * - Disconnect flags
+     - ``wptr_mass_cancel_flags``
+     - 2 x 4,096 x 1
+     - Flops
+     -
+     - Flops (8,192 bits)
+     - Reset, written from ``bank_load_write``
    * - Position ways
      - ``wptr_position_store``
      - 2 choices x 4 ways x 32,768 x 220

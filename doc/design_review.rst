@@ -4,8 +4,9 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it,
 working concrete cases through it. A second reading of the plan added cases
 R14 to R19. Rows R20 onward come from a review of the mass-cancel design,
-which worked cases through its specification. Each row gives the failing case, its severity, the fix now in the
-specification or the reason for none, and the test or run that covers it.
+which worked cases through its specification. Each row gives the failing
+case, its severity, the fix now in the specification or the reason for none,
+and the test or run that covers it.
 Where the test does not exist yet, the row says so, and the case is in the
 top-level test plan (``dv/top/test_plan.rst``).
 
@@ -26,29 +27,37 @@ top-level test plan (``dv/top/test_plan.rst``).
      - Young-order match window. The base is the live index order, or else
        the accepted young match, known by stage 19 because transactions of
        one session are at least three cycles apart.
-     - Live-order table not built yet; top-level case planned
+     - ``order`` test (follow-up behind a young new order, accepted and
+       rejected); top-level ``chase_new_order``
    * - R2
      - Mass-cancel steps meet venue busy or venue down and are lost.
      - high
      - A step is granted only with a credit reserved for its venue, 4
        records of every FIFO are held for cancels, and steps go out whatever
        the link state.
-     - Not built yet (mass cancel); top-level case planned
+     - ``mass_cancel`` unit test (venue with no credit, skip and come
+       back); the unit is not in the gate yet, so the top-level case is
+       not written
    * - R3
      - The mass-cancel walk follows the links of a removed or reused slot,
        or starts before the last insert is linked.
      - high
      - The walk starts after the disconnect's kill has passed the list
-       pipeline, removal leaves the removed order's links alone, steps carry
-       slot and generation, and a reused slot restarts the walk.
-     - Not built yet (mass cancel)
+       pipeline, removal leaves the removed order's links alone, and steps
+       carry slot and generation. Every link and boundary the walker holds
+       moves on when its order is removed, so a walk never follows a freed
+       slot (the generation check is kept as an assertion).
+     - ``mass_cancel`` and ``order_links`` unit tests (slot freed and
+       reused during a walk, inserts during a walk)
    * - R4
      - A replace is accepted, the venue fills the whole order, then rejects
        the replace. The extra reserve stays held for good.
      - high
      - Any report that ends an order releases its whole reservation,
        including a pending extra.
-     - ``model`` self-test; top-level case planned
+     - ``order`` test (replace accepted, full fill, replace reject;
+       canceled and full fill behind a replace); ``model`` self-test;
+       top-level ``replace_fill_reject``
    * - R5
      - 100 at 20 replaced by 300 at 10, a fill of 50 before the ack. The ack
        settles above what was held.
@@ -57,21 +66,22 @@ top-level test plan (``dv/top/test_plan.rst``).
        replace would put arithmetic behind an undecided replace. The
        increase is applied without a limit check, and the specification
        says so.
-     - ``model`` self-test; top-level case planned
+     - ``model`` self-test; top-level ``replace_ack_raise``
    * - R6
      - The client-ID index overflows below 131,072 live orders with 2 x
        32,768 buckets of 4 ways.
      - high
      - 2 x 16,384 buckets of 8 ways and the reason order index full.
-     - Live-order table not built yet; top-level churn planned
+     - ``order`` test (churn at full load, directed index full); top-level
+       churn at 131,072 live orders not written yet
    * - R7
      - A single-choice position hash rejects too many new keys at a quarter
        load.
      - medium
      - Two candidate buckets of 4 ways, placement rule in the
        specification.
-     - ``model`` self-test (bucket full, release, insert); position store
-       not built yet
+     - ``position`` test (both buckets full, release, insert);
+       ``model`` self-test; top-level ``bucket_full_release``
    * - R8
      - An order in the first cycle after the init sweep meets undefined
        tables, and a pre-reset fill lands on a new order with a reused
@@ -80,7 +90,8 @@ top-level test plan (``dv/top/test_plan.rst``).
      - The gate leaves reset closed, gate closed outranks every
        table-driven reason, and handles carry a host-written epoch.
      - ``ingress`` and ``ingress_chain`` tests (first transfer at cycle
-       4,096), ``decision`` test (gate closed); top-level reset case planned
+       4,096), ``decision`` test (gate closed), ``order`` test (old epoch);
+       top-level ``reset_traffic``, ``reset_ports`` and ``old_epoch``
    * - R9
      - Feed updates, kill writes, credit returns and ring pointer writes
        change outcomes by cycle timing that a serial model cannot see.
@@ -89,12 +100,13 @@ top-level test plan (``dv/top/test_plan.rst``).
        type in the specification, and the audit record carries the
        sequencing cycle.
      - ``instrument`` (feed), ``account`` (kill), ``egress`` (credit),
-       ``audit`` (consumer, clear) unit tests; top-level cases planned
+       ``audit`` (consumer, clear) unit tests; top-level ``event_edges``,
+       ``kill_pipeline`` and ``kill_bound``
    * - R10
      - Venue busy is routine when every venue port runs at its limit.
      - medium
      - FIFOs of 32 records, venue busy an ordinary sequenced outcome.
-     - Throughput test planned (prints the venue-busy rate)
+     - Top-level ``line_rate`` (prints the venue-busy rate)
    * - R11
      - Account, group and firm sums in one array need three accesses per
        transaction. Kill bits, link updates and a threaded free list
@@ -103,21 +115,25 @@ top-level test plan (``dv/top/test_plan.rst``).
      - One array per level, kill bits in flops, separate next and prev
        RAMs, a free-list stack of its own with prefetched slots.
      - ``account`` test (kill bits), ``order_links`` test (next and prev
-       RAMs at one operation per cycle); position store and free list not
-       built yet
+       RAMs at one operation per cycle), ``order`` test (allocation at one
+       per cycle after the never-used counter is spent), ``position`` test
+       (back-to-back inserts in one bucket), ``formal`` free-list proof
    * - R12
      - The replace increase and the headroom compare are two wide carry
        chains in D-1.
      - medium
      - Headroom formed at stage 19, D-1 holds one carry-save step and one
        compare.
-     - ``make synth`` planned
+     - ``make synth TOP=wptr_position`` not run yet; the ``position`` test
+       covers the function
    * - R13
      - A replace right behind a fill or a replace ack prices against a stale
        filled quantity.
      - low
      - Every transaction that reads an order takes stage E's newest value.
-     - Live-order table not built yet; top-level case planned
+     - ``order`` test (fill and replace in adjacent cycles, replace ack
+       then replace); top-level ``fill_replace_adjacent`` and
+       ``replace_after_ack``
    * - R14
      - A commit moves account 7 from group 1 to group 2 while an order of it
        is live. The cancel releases 1,000 from group 2, and group 1 keeps
@@ -125,7 +141,8 @@ top-level test plan (``dv/top/test_plan.rst``).
      - high
      - Group, firm and M9 are stored in the order when it is accepted, and
        every later reservation, settlement and release uses them.
-     - ``model`` self-test; top-level case planned
+     - ``model`` self-test, ``order`` test (attributes changed halfway);
+       top-level ``commit_between``
    * - R15
      - A rejected duplicate new order sits between a live order and a cancel
        for it. The cancel takes the duplicate as its youngest match and is
@@ -135,7 +152,8 @@ top-level test plan (``dv/top/test_plan.rst``).
      - A live index order at E is the base and overrides young matches.
        Otherwise the base is the young match that was accepted, which is
        known by stage 19.
-     - Live-order table not built yet; top-level case planned
+     - ``order`` test (rejected duplicate between a live order and its
+       cancel or replace); top-level ``duplicate_between``
    * - R16
      - The venue refuses a cancel. With no cancel-reject report the order
        stays cancel-pending, and cannot be cancelled again or reached by a
@@ -144,15 +162,17 @@ top-level test plan (``dv/top/test_plan.rst``).
      - Report type 0x27 cancel reject clears cancel-pending and leaves the
        order and its reservation. The order is eligible for the next
        mass-cancel pass.
-     - ``model`` self-test; top-level case planned
+     - ``order`` test (cancel reject then a second cancel); ``model``
+       self-test; top-level ``venue_cancel_reject``
    * - R17
      - One venue is down with its FIFO full. The mass-cancel walk waits for
        its credit and never cancels the session's orders on venues that are
        up.
      - high
-     - An order whose venue has no free credit is skipped, and the walk
-       repeats passes until nothing eligible is left.
-     - Not built yet (mass cancel); top-level case planned
+     - An order whose venue has no free credit is skipped, and its venue
+       joins the request's retry set (see R20).
+     - ``mass_cancel`` unit test; the top-level ``mass_cancel_down`` case is
+       not written because the unit is not in the gate yet
    * - R18
      - A full audit ring stops the sequencer, so reports, cancels and
        mass-cancel steps stop too.
@@ -160,7 +180,7 @@ top-level test plan (``dv/top/test_plan.rst``).
      - Ring space is claimed at sequencing. A full ring drops the record,
        counts it and fails the gate closed, and the pipeline keeps going.
        The sequencer waits only for its on-chip audit buffer.
-     - ``audit`` unit test; top-level case planned
+     - ``audit`` unit test; top-level ``audit_ring``
    * - R19
      - A replace to total 60 is pending, the venue fills 60, then acks. The
        order stays live with nothing remaining, or wraps to a huge
@@ -168,7 +188,8 @@ top-level test plan (``dv/top/test_plan.rst``).
      - medium
      - A replace ack with *T'* - *F* <= 0 ends the order and releases its
        whole reservation.
-     - ``model`` self-test; top-level case planned
+     - ``order`` test (replace ack that leaves nothing remaining);
+       ``model`` self-test; top-level ``replace_ack_empty``
    * - R20
      - Venue 3 holds TREADY low with a full FIFO. Session 0's walk skips its
        venue-3 orders pass after pass and never ends, so session 1's
