@@ -63,8 +63,11 @@ UNIT_DIRS := $(patsubst %/sim.f,%,$(wildcard dv/unit/*/sim.f))
 UNIT_NAMES := $(notdir $(UNIT_DIRS))
 TOP_TEST_LIST := dv/top/tests
 TOP_NAMES := $(shell awk '!/^\#/ && NF {print "top_" $$1}' $(TOP_TEST_LIST) 2>/dev/null)
-TEST_NAMES := $(UNIT_NAMES) $(TOP_NAMES)
-TESTS ?= $(TEST_NAMES)
+# Tests too long for ci are listed apart and run by make test-long.
+LONG_TEST_LIST := dv/top/tests_long
+LONG_NAMES := $(shell awk '!/^\#/ && NF {print "top_" $$1}' $(LONG_TEST_LIST) 2>/dev/null)
+TEST_NAMES := $(UNIT_NAMES) $(TOP_NAMES) $(LONG_NAMES)
+TESTS ?= $(UNIT_NAMES) $(TOP_NAMES)
 
 ifneq ($(words $(TEST_NAMES)),$(words $(sort $(TEST_NAMES))))
   $(error test names must be unique: $(TEST_NAMES))
@@ -73,11 +76,12 @@ ifneq ($(filter-out $(TEST_NAMES),$(TESTS)),)
   $(error unknown test(s): $(filter-out $(TEST_NAMES),$(TESTS)))
 endif
 
-is_top = $(filter $(1),$(TOP_NAMES))
+is_top = $(filter $(1),$(TOP_NAMES) $(LONG_NAMES))
 test_dir = $(if $(call is_top,$(1)),dv/top,dv/unit/$(1))
 build_name = $(if $(call is_top,$(1)),top,$(1))
 build_source = $(if $(filter top,$(1)),dv/top,dv/unit/$(1))
-top_seeds = $(shell awk '$$1 == "$(patsubst top_%,%,$(1))" {$$1 = ""; print}' $(TOP_TEST_LIST))
+top_seeds = $(shell awk '$$1 == "$(patsubst top_%,%,$(1))" {$$1 = ""; print}' \
+  $(wildcard $(TOP_TEST_LIST) $(LONG_TEST_LIST)))
 unit_seeds = $(shell grep -Eo '^[[:space:]]*[0-9]+' dv/unit/$(1)/seeds 2>/dev/null)
 listed_seeds = $(strip $(if $(call is_top,$(1)),$(call top_seeds,$(1)),$(call unit_seeds,$(1))))
 test_seeds = $(or $(SEEDS),$(call listed_seeds,$(1)),$(DEFAULT_SEEDS))
@@ -125,7 +129,7 @@ TEST_RESULTS := $(foreach name,$(TESTS),$(foreach seed,$(call test_seeds,$(name)
 $(FAILED_BUILDS): FORCE
 
 # TARGETS
-.PHONY: ci test lint elab mutants formal clean FORCE
+.PHONY: ci test test-long lint elab mutants formal clean FORCE
 
 # Every stage runs, one after another, and ci fails if any of them failed.
 ci:
@@ -139,23 +143,28 @@ ci:
 test: $(TEST_RESULTS)
 	@scripts/test_summary $(TEST_RESULTS)
 
+test-long:
+	@$(MAKE) --no-print-directory test TESTS="$(LONG_NAMES)"
+
+# Lint and elab run CHECK_JOBS tops at a time, each into its own log, and
+# print the log of every top that fails.
+CHECK_JOBS ?= 4
+
 lint:
-	@status=0; \
-	for top in $(LINT_TOPS); do \
-	  echo "lint $$top"; \
-	  scripts/lint_top $(RTL_LIST) $(LINT_WAIVERS) $$top $(MACRO_MODELS) || status=1; \
-	done; \
-	if [[ $$status -ne 0 ]]; then echo "lint failed"; fi; \
-	exit $$status
+	@mkdir -p $(BUILD)/lint
+	@printf '%s\n' $(LINT_TOPS) | xargs -P $(CHECK_JOBS) -I {} bash -c \
+	  'log=$(BUILD)/lint/$$(echo {} | tr ":=" "__").log; \
+	   if scripts/lint_top $(RTL_LIST) $(LINT_WAIVERS) {} $(MACRO_MODELS) >$$log 2>&1; \
+	   then echo "lint {}: ok"; else echo "lint {}: FAILED"; cat $$log; exit 1; fi' \
+	  || { echo "lint failed"; exit 1; }
 
 elab:
-	@status=0; \
-	for top in $(ELAB_TOPS); do \
-	  echo "elab $$top"; \
-	  scripts/elab_top $(RTL_LIST) $(BUILD)/elab $$top $(MACRO_MODELS) || status=1; \
-	done; \
-	if [[ $$status -ne 0 ]]; then echo "elab failed"; fi; \
-	exit $$status
+	@mkdir -p $(BUILD)/elab
+	@printf '%s\n' $(ELAB_TOPS) | xargs -P $(CHECK_JOBS) -I {} bash -c \
+	  'log=$(BUILD)/elab/$$(echo {} | tr ":=" "__").out; \
+	   if scripts/elab_top $(RTL_LIST) $(BUILD)/elab {} $(MACRO_MODELS) >$$log 2>&1; \
+	   then echo "elab {}: ok"; else echo "elab {}: FAILED"; cat $$log; exit 1; fi' \
+	  || { echo "elab failed"; exit 1; }
 
 # Each drawn row is applied to a copy of the tree and run against its test.
 MUTANT_JOBS ?= 4
