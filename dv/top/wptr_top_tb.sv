@@ -393,6 +393,7 @@ module wptr_top_tb;
   `include "wptr_top_tb_directed.svh"
   `include "wptr_top_tb_targets.svh"
   `include "wptr_top_tb_rate.svh"
+  `include "wptr_top_tb_churn.svh"
 
   initial begin
     string test_name;
@@ -436,6 +437,7 @@ module wptr_top_tb;
       "bucket_full_release": test_bucket_full_release();
       "stale_edge": test_stale_edge();
       "reset_ports": test_reset_ports();
+      "client_id_churn": test_client_id_churn();
       default: $fatal(1, "no test named %s", test_name);
     endcase
     drain();
