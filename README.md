@@ -53,6 +53,9 @@ tools are Verilator 5.052, slang and Yosys with `read_slang`.
   its folder's `known_fail` is reported apart and does not fail the run. The
   run ends with a line `N passed, N failed`.
 - `make test TESTS="fifo top_smoke"` runs a subset.
+- `make test-long` runs the top-level tests of `dv/top/tests_long`, which
+  are too long for `make ci` (the client-ID churn at 131,072 live orders
+  runs for about 12 minutes).
 - `make lint` runs `verilator --lint-only -Wall` and slang on every top in
   `LINT_TOPS`, `wptr_top` included. Waivers are in `rtl/lint_waivers.vlt`
   with their reasons.
@@ -121,10 +124,11 @@ mass-cancel unit, which is built and tested alone.
 
 | Figure | Target | Result | Measured by |
 |---|---|---|---|
-| Last ingress beat to first output beat, uncontended, accepted and rejected | 28 cycles or fewer, fixed | 26 cycles | `make test TESTS=top_latency` |
+| Last ingress beat to first output beat, uncontended, accepted and rejected, every exponent from -9 to 0, extreme operands, every type | 28 cycles or fewer, fixed | 26 cycles for every record | `make test TESTS="top_latency top_latency_sweep"` |
 | Sequencing to first output beat, every output of every top-level test whose port held nothing older | fixed | 24 cycles | every `top_*` test (scoreboard check) |
 | Sustained decisions, 8 ports, 10% same key as the transaction before | 1 per cycle | 1.0000 per cycle over 3,170 cycles, 9.97% same key, no idle cycle with a record waiting, 0.00% venue busy | `make test TESTS=top_line_rate` |
 | Orders decided after a KILL write or a link drop | blocked within 4 cycles | every decision equals the model's, which blocks every order decided 2 or more cycles after the event | `make test TESTS=top_kill_pipeline` |
+| Live orders with no index-full reject, 131,072 live then 16,384 cycles of churn | 131,072 | 131,072 live, the next new order rejected as order table full, 4,092 slots reused at the right generation, no index-full reject | `make test-long` (`top_client_id_churn`) |
 | Commit between two consecutive orders | no lost cycle | 128 of 128 transaction pairs around the switch in consecutive cycles, first new-bank transaction 2 cycles after the write | `make test TESTS=top_commit_no_gap` |
 | Arithmetic latency, every type and operand | fixed | 12 cycles | `make test TESTS=arith` |
 | Formal proofs (FIFO, free list, egress credits, arbiter) | pass | 4 of 4 proved | `make formal` |
@@ -162,23 +166,15 @@ Neither has been cut yet (see known issues).
   not yet have the step run bound (`ARB_STEP_RUN` is a register only), the
   hold input, or queries ranked above steps, and the sequencer, egress and
   decision outputs that the walker needs are not built.
-- Six top-level tests fail and are listed in `dv/top/known_fail`. In every
-  one the scoreboard finds each decision equal to the model's, and the
-  failure is the test's own check, written from the specification and never
-  run before this release:
-  - `top_latency_sweep`, `top_notional_edge` and `top_bucket_full_release`
-    expect orders to pass the tick check, but the gate and the model both
-    reject them with reason 14, so the tests' table set-up does not give
-    the tick table they assume. The sweep printed 26 cycles for all 136 of
-    its records.
-  - `top_kill_bound` wants an order decided within 4 cycles of each event,
-    and its traffic decided the first one 9 to 46 cycles after.
-  - `top_stale_edge` never reaches a reference age equal to the threshold.
-  - `top_reset_ports` expects a transfer on every port in cycle 4,096 and
-    sees two ports take their first transfer in cycles 4,098 and 4,107.
-- The top-level client-ID churn at 131,072 live orders, the ring-reopen,
-  full-ring and disconnect cases of `dv/top/test_plan.rst` are not written.
-  The `order` unit test churns its table at full load.
+- `top_kill_bound` checks that every order decided from 2 cycles after a
+  KILL write or a link drop is rejected and that cancels go on, but its
+  traffic places no order of the killed scope within 4 cycles of the event
+  (the first comes 9 to 46 cycles after), so the edge of the bound is
+  exercised only by `top_kill_pipeline`, where every decision equals the
+  model's.
+- The ring-reopen, full-ring, disconnect and mass-cancel cases of
+  `dv/top/test_plan.rst` are not written. The client-ID churn has run on
+  one seed only.
 - The testbench's stream source reads TREADY in the process resumed by the
   clock edge, so a record started at a falling edge can be broken. Every
   test starts records after a rising edge. The host model logs a
