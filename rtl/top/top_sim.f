@@ -19,4 +19,5 @@ rtl/order/wptr_order_free_checker.sv
 rtl/order/wptr_order_links_checker.sv
 rtl/position/wptr_position_checker.sv
 rtl/rate/wptr_rate_checker.sv
+rtl/top/wptr_top_port_checker.sv
 rtl/top/wptr_top_checker.sv

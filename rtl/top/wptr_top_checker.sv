@@ -270,93 +270,39 @@ module wptr_top_checker
       decided_txn.venue : decision_egress_decided_s22.order_venue;
 
   for (genvar port = 0; port < STRATEGY_PORTS; port++) begin : g_response_owed
-    logic [OWED_W-1:0] owed_q;
-    logic [2:0] beat_q;
-    logic pushed;
-    logic pushed_q;
-    logic left;
-    logic seen_q;
-    sequence_t last_q;
-
-    assign pushed = decided_txn.valid && decision_egress_decided_s22.send_response
-        && decided_txn.session == session_t'(port);
-    assign left = m_response_tvalid[port] && m_response_tready[port] && m_response_tlast[port];
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        owed_q   <= '0;
-        pushed_q <= 1'b0;
-        beat_q   <= '0;
-        seen_q   <= 1'b0;
-        last_q   <= '0;
-      end else begin
-        pushed_q <= pushed;
-        owed_q   <= owed_q + OWED_W'(pushed_q) - OWED_W'(left);
-        if (m_response_tvalid[port] && m_response_tready[port]) begin
-          beat_q <= beat_q + 1'b1;
-          if (beat_q == 3'(RESPONSE_SEQUENCE_BEAT)) begin
-            seen_q <= 1'b1;
-            last_q <= m_response_tdata[port];
-          end
-        end
-      end
-    end
-
-    assert property (@(posedge clk) disable iff (!rst_n) left |-> owed_q != '0)
-    else $error("response port %0d: record left with none owed", port);
-
-    assert property (@(posedge clk) disable iff (!rst_n) owed_q != '0 |-> m_response_tvalid[port])
-    else $error("response port %0d: %0d records owed and none presented", port, owed_q);
-
-    assert property (@(posedge clk) disable iff (!rst_n)
-        m_response_tvalid[port] && beat_q == 3'(RESPONSE_SEQUENCE_BEAT) && seen_q |->
-        m_response_tdata[port] > last_q)
-    else $error("response port %0d: sequence %0d after %0d", port, m_response_tdata[port], last_q);
+    wptr_top_port_checker #(
+        .PORT_KIND("response"),
+        .PORT(port),
+        .SEQUENCE_BEAT(RESPONSE_SEQUENCE_BEAT),
+        .OWED_W(OWED_W)
+    ) u_port (
+        .clk(clk),
+        .rst_n(rst_n),
+        .pushed(decided_txn.valid && decision_egress_decided_s22.send_response
+            && decided_txn.session == session_t'(port)),
+        .tdata(m_response_tdata[port]),
+        .tvalid(m_response_tvalid[port]),
+        .tready(m_response_tready[port]),
+        .tlast(m_response_tlast[port])
+    );
   end
 
   for (genvar venue = 0; venue < VENUE_PORTS; venue++) begin : g_venue_owed
-    logic [OWED_W-1:0] owed_q;
-    logic [2:0] beat_q;
-    logic pushed;
-    logic pushed_q;
-    logic left;
-    logic seen_q;
-    sequence_t last_q;
-
-    assign pushed = decided_txn.valid && decision_egress_decided_s22.send_venue
-        && decided_venue == venue_t'(venue);
-    assign left = m_venue_tvalid[venue] && m_venue_tready[venue] && m_venue_tlast[venue];
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        owed_q   <= '0;
-        pushed_q <= 1'b0;
-        beat_q   <= '0;
-        seen_q   <= 1'b0;
-        last_q   <= '0;
-      end else begin
-        pushed_q <= pushed;
-        owed_q   <= owed_q + OWED_W'(pushed_q) - OWED_W'(left);
-        if (m_venue_tvalid[venue] && m_venue_tready[venue]) begin
-          beat_q <= beat_q + 1'b1;
-          if (beat_q == 3'(VENUE_SEQUENCE_BEAT)) begin
-            seen_q <= 1'b1;
-            last_q <= m_venue_tdata[venue];
-          end
-        end
-      end
-    end
-
-    assert property (@(posedge clk) disable iff (!rst_n) left |-> owed_q != '0)
-    else $error("venue port %0d: record left with none owed", venue);
-
-    assert property (@(posedge clk) disable iff (!rst_n) owed_q != '0 |-> m_venue_tvalid[venue])
-    else $error("venue port %0d: %0d records owed and none presented", venue, owed_q);
-
-    assert property (@(posedge clk) disable iff (!rst_n)
-        m_venue_tvalid[venue] && beat_q == 3'(VENUE_SEQUENCE_BEAT) && seen_q |->
-        m_venue_tdata[venue] > last_q)
-    else $error("venue port %0d: sequence %0d after %0d", venue, m_venue_tdata[venue], last_q);
+    wptr_top_port_checker #(
+        .PORT_KIND("venue"),
+        .PORT(venue),
+        .SEQUENCE_BEAT(VENUE_SEQUENCE_BEAT),
+        .OWED_W(OWED_W)
+    ) u_port (
+        .clk(clk),
+        .rst_n(rst_n),
+        .pushed(decided_txn.valid && decision_egress_decided_s22.send_venue
+            && decided_venue == venue_t'(venue)),
+        .tdata(m_venue_tdata[venue]),
+        .tvalid(m_venue_tvalid[venue]),
+        .tready(m_venue_tready[venue]),
+        .tlast(m_venue_tlast[venue])
+    );
   end
 
 endmodule
