@@ -16,12 +16,15 @@ module wptr_arbiter
     input  session_t                                       mass_cancel_arbiter_session,
     input  slot_t                                          mass_cancel_arbiter_slot,
     input  generation_t                                    mass_cancel_arbiter_generation,
+    input  venue_t                                         mass_cancel_arbiter_venue,
+    input  logic                                           mass_cancel_arbiter_hold,
     output logic                                           arbiter_mass_cancel_grant,
     input  logic                                           csr_arbiter_query_request,
     input  account_t                                       csr_arbiter_query_account,
     input  instrument_t                                    csr_arbiter_query_instrument,
     output logic                                           arbiter_csr_query_grant,
     input  logic        [               7:0]               csr_arbiter_report_run,
+    input  logic        [               7:0]               csr_arbiter_step_run,
     input  logic                                           sequencer_arbiter_ready,
     output logic                                           arbiter_sequencer_valid_s0,
     output source_t                                        arbiter_sequencer_source_s0,
@@ -37,14 +40,18 @@ module wptr_arbiter
   logic [STRATEGY_PORTS-1:0] strategy_granted_q1;
   logic [STRATEGY_PORTS-1:0] strategy_granted_q2;
   logic [STRATEGY_PORTS-1:0] strategy_eligible;
+  logic strategy_waiting;
+  logic strategy_ready;
   logic nonreport_waiting;
   logic nonreport_eligible;
 
   assign strategy_eligible = strategy_arbiter_request & ~strategy_granted_q1 & ~strategy_granted_q2;
+  assign strategy_waiting = strategy_arbiter_request != '0;
+  assign strategy_ready = strategy_eligible != '0;
   assign nonreport_waiting = mass_cancel_arbiter_request || csr_arbiter_query_request ||
-      strategy_arbiter_request != '0;
+      strategy_waiting;
   assign nonreport_eligible = mass_cancel_arbiter_request || csr_arbiter_query_request ||
-      strategy_eligible != '0;
+      strategy_ready;
 
   // REPORT RUN BOUND
   // Report grants are counted while any non-report waits. A strategy port in
@@ -57,19 +64,33 @@ module wptr_arbiter
   assign report_run_limit = csr_arbiter_report_run == '0 ? RUN_W'(1) : csr_arbiter_report_run;
   assign report_run_spent = report_run_q >= report_run_limit;
 
+  // STEP RUN BOUND
+  // Step grants are counted while a strategy record waits, paused or not. A
+  // spent run gives way only to an eligible port, so a step still fills the
+  // cycles that a paused port cannot use.
+  logic [RUN_W-1:0] step_run_q;
+  logic [RUN_W-1:0] step_run_limit;
+  logic step_run_spent;
+  logic step_allowed;
+
+  assign step_run_limit = csr_arbiter_step_run == '0 ? RUN_W'(1) : csr_arbiter_step_run;
+  assign step_run_spent = step_run_q >= step_run_limit;
+  assign step_allowed   = mass_cancel_arbiter_request && !(step_run_spent && strategy_ready);
+
   // CLASS SELECT
+  // A held cycle grants no report, and the report run keeps its count.
   logic report_select;
-  logic step_select;
   logic query_select;
+  logic step_select;
   logic strategy_select;
 
-  assign report_select = sequencer_arbiter_ready && report_arbiter_request != '0 &&
-      !(nonreport_eligible && report_run_spent);
-  assign step_select = sequencer_arbiter_ready && !report_select && mass_cancel_arbiter_request;
-  assign query_select = sequencer_arbiter_ready && !report_select &&
-      !mass_cancel_arbiter_request && csr_arbiter_query_request;
+  assign report_select = sequencer_arbiter_ready && !mass_cancel_arbiter_hold &&
+      report_arbiter_request != '0 && !(nonreport_eligible && report_run_spent);
+  assign query_select = sequencer_arbiter_ready && !report_select && csr_arbiter_query_request;
+  assign step_select = sequencer_arbiter_ready && !report_select && !csr_arbiter_query_request &&
+      step_allowed;
   assign strategy_select = sequencer_arbiter_ready && !report_select &&
-      !mass_cancel_arbiter_request && !csr_arbiter_query_request && strategy_eligible != '0;
+      !csr_arbiter_query_request && !step_allowed && strategy_ready;
 
   // ROUND ROBIN
   logic [VENUE_PORTS-1:0] report_pick;
@@ -105,6 +126,7 @@ module wptr_arbiter
       strategy_granted_q1 <= '0;
       strategy_granted_q2 <= '0;
       report_run_q <= '0;
+      step_run_q <= '0;
     end else begin
       strategy_granted_q1 <= arbiter_strategy_grant;
       strategy_granted_q2 <= strategy_granted_q1;
@@ -113,13 +135,18 @@ module wptr_arbiter
       end else if (report_select && report_run_q != '1) begin
         report_run_q <= report_run_q + 1'b1;
       end
+      if (!strategy_waiting || strategy_select) begin
+        step_run_q <= '0;
+      end else if (step_select && step_run_q != '1) begin
+        step_run_q <= step_run_q + 1'b1;
+      end
     end
   end
 
   // INTERNAL REQUEST RECORDS
   // Steps and queries are put in record form so that the sequencer decodes a
-  // single layout. A step carries its session in the header and its handle in
-  // beat 1, where a report has its handle.
+  // single layout. A step carries its session and venue in the header and its
+  // slot and generation in beat 1, where a report has its handle.
   report_record_t step_record;
   report_record_t query_record;
 
@@ -127,6 +154,7 @@ module wptr_arbiter
     step_record = '0;
     step_record.header.record_type = TYPE_MASS_CANCEL;
     step_record.header.session = mass_cancel_arbiter_session;
+    step_record.header.venue = mass_cancel_arbiter_venue;
     step_record.handle.slot = mass_cancel_arbiter_slot;
     step_record.handle.generation = mass_cancel_arbiter_generation;
 
@@ -170,10 +198,10 @@ module wptr_arbiter
   end
 
   always_comb begin
-    if (step_select) begin
-      granted_source = SOURCE_MASS_CANCEL;
-    end else if (query_select) begin
+    if (query_select) begin
       granted_source = SOURCE_HOST_QUERY;
+    end else if (step_select) begin
+      granted_source = SOURCE_MASS_CANCEL;
     end else if (report_select) begin
       granted_source = SOURCE_REPORT_BASE | source_t'(granted_port);
     end else begin

@@ -12,12 +12,15 @@ module wptr_arbiter_checker
     input session_t                         mass_cancel_arbiter_session,
     input slot_t                            mass_cancel_arbiter_slot,
     input generation_t                      mass_cancel_arbiter_generation,
+    input venue_t                           mass_cancel_arbiter_venue,
+    input logic                             mass_cancel_arbiter_hold,
     input logic                             arbiter_mass_cancel_grant,
     input logic                             csr_arbiter_query_request,
     input account_t                         csr_arbiter_query_account,
     input instrument_t                      csr_arbiter_query_instrument,
     input logic                             arbiter_csr_query_grant,
     input logic        [               7:0] csr_arbiter_report_run,
+    input logic        [               7:0] csr_arbiter_step_run,
     input logic                             sequencer_arbiter_ready,
     input logic                             arbiter_sequencer_valid_s0
 );
@@ -27,6 +30,7 @@ module wptr_arbiter_checker
   logic nonreport_granted;
   logic nonreport_waiting;
   logic strategy_blocked;
+  logic strategy_granted;
 
   assign grant_all = {
     arbiter_report_grant, arbiter_strategy_grant, arbiter_mass_cancel_grant, arbiter_csr_query_grant
@@ -34,6 +38,7 @@ module wptr_arbiter_checker
   assign report_granted = arbiter_report_grant != '0;
   assign nonreport_granted = arbiter_strategy_grant != '0 || arbiter_mass_cancel_grant ||
       arbiter_csr_query_grant;
+  assign strategy_granted = arbiter_strategy_grant != '0;
   assign nonreport_waiting = strategy_arbiter_request != '0 || mass_cancel_arbiter_request ||
       csr_arbiter_query_request;
 
@@ -58,13 +63,16 @@ module wptr_arbiter_checker
 
   // CLASS ORDER
   assert property (@(posedge clk) disable iff (!rst_n)
-      arbiter_csr_query_grant |-> !mass_cancel_arbiter_request)
-  else $error("query granted over a mass-cancel step");
+      arbiter_mass_cancel_grant |-> !csr_arbiter_query_request)
+  else $error("mass-cancel step granted over a query");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      arbiter_strategy_grant != '0 |-> !mass_cancel_arbiter_request && !csr_arbiter_query_request)
-  else $error("strategy granted over an internal request");
+      strategy_granted |-> !csr_arbiter_query_request)
+  else $error("strategy granted over a query");
 
+  // HOLD
+  assert property (@(posedge clk) disable iff (!rst_n) mass_cancel_arbiter_hold |-> !report_granted)
+  else $error("report granted in a held cycle");
 
   // COOLDOWN
   for (genvar port = 0; port < STRATEGY_PORTS; port++) begin : g_cooldown
@@ -92,8 +100,9 @@ module wptr_arbiter_checker
       ~strategy_granted_q2) == '0;
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      sequencer_arbiter_ready && (report_arbiter_request != '0 || mass_cancel_arbiter_request ||
-      csr_arbiter_query_request || !strategy_blocked) |-> grant_all != '0)
+      sequencer_arbiter_ready && ((report_arbiter_request != '0 && !mass_cancel_arbiter_hold) ||
+      mass_cancel_arbiter_request || csr_arbiter_query_request || !strategy_blocked) |->
+      grant_all != '0)
   else $error("eligible request left without a grant");
 
   // REPORT RUN
@@ -119,8 +128,73 @@ module wptr_arbiter_checker
   else $error("report run of %0d passed the bound", report_streak_q + 1);
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      nonreport_granted && report_arbiter_request != '0 |-> report_streak_q >= report_run_limit)
+      nonreport_granted && report_arbiter_request != '0 && !mass_cancel_arbiter_hold |->
+      report_streak_q >= report_run_limit)
   else $error("non-report granted over a report after a run of %0d", report_streak_q);
+
+  // STEP RUN
+  // Steps since the last strategy grant, over the span in which a strategy
+  // record waits. A step may pass the bound only while every waiting port is
+  // paused.
+  logic [8:0] step_streak_q;
+  logic [8:0] step_run_limit;
+
+  assign step_run_limit = csr_arbiter_step_run == '0 ? 9'd1 : 9'(csr_arbiter_step_run);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_streak_q <= '0;
+    end else if (strategy_arbiter_request == '0 || strategy_granted) begin
+      step_streak_q <= '0;
+    end else if (arbiter_mass_cancel_grant && step_streak_q != '1) begin
+      step_streak_q <= step_streak_q + 1'b1;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      arbiter_mass_cancel_grant && !strategy_blocked |-> step_streak_q < step_run_limit)
+  else $error("step run of %0d passed the bound", step_streak_q + 1);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      strategy_granted && mass_cancel_arbiter_request |-> step_streak_q >= step_run_limit)
+  else $error("strategy granted over a step after a step run of %0d", step_streak_q);
+
+  // STRATEGY PROGRESS
+  // With reports, steps and strategy records always waiting and no query, the
+  // strategy class is granted within (step run + 1) x (report run + 1) cycles.
+  // A change of either run starts the window again.
+  logic saturated;
+  logic runs_changed;
+  logic [7:0] report_run_q;
+  logic [7:0] step_run_q;
+  logic [16:0] strategy_starved_q;
+  logic [16:0] strategy_window;
+
+  assign saturated = sequencer_arbiter_ready && report_arbiter_request != '0 &&
+      mass_cancel_arbiter_request && strategy_arbiter_request != '0 && !csr_arbiter_query_request;
+  assign runs_changed = csr_arbiter_report_run != report_run_q ||
+      csr_arbiter_step_run != step_run_q;
+  assign strategy_window = 17'(step_run_limit + 1'b1) * 17'(report_run_limit + 1'b1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      report_run_q <= '0;
+      step_run_q <= '0;
+      strategy_starved_q <= '0;
+    end else begin
+      report_run_q <= csr_arbiter_report_run;
+      step_run_q   <= csr_arbiter_step_run;
+      if (!saturated || strategy_granted || runs_changed) begin
+        strategy_starved_q <= '0;
+      end else begin
+        strategy_starved_q <= strategy_starved_q + 1'b1;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      saturated && strategy_starved_q + 1'b1 >= strategy_window |-> strategy_granted)
+  else $error("no strategy grant in %0d saturated cycles", strategy_window);
 
   // INTERNAL REQUESTERS
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -131,6 +205,8 @@ module wptr_arbiter_checker
       mass_cancel_arbiter_slot
   ) && $stable(
       mass_cancel_arbiter_generation
+  ) && $stable(
+      mass_cancel_arbiter_venue
   ))
   else $error("mass-cancel step changed before its grant");
 
@@ -156,12 +232,15 @@ bind wptr_arbiter wptr_arbiter_checker u_wptr_arbiter_checker (
     .mass_cancel_arbiter_session(mass_cancel_arbiter_session),
     .mass_cancel_arbiter_slot(mass_cancel_arbiter_slot),
     .mass_cancel_arbiter_generation(mass_cancel_arbiter_generation),
+    .mass_cancel_arbiter_venue(mass_cancel_arbiter_venue),
+    .mass_cancel_arbiter_hold(mass_cancel_arbiter_hold),
     .arbiter_mass_cancel_grant(arbiter_mass_cancel_grant),
     .csr_arbiter_query_request(csr_arbiter_query_request),
     .csr_arbiter_query_account(csr_arbiter_query_account),
     .csr_arbiter_query_instrument(csr_arbiter_query_instrument),
     .arbiter_csr_query_grant(arbiter_csr_query_grant),
     .csr_arbiter_report_run(csr_arbiter_report_run),
+    .csr_arbiter_step_run(csr_arbiter_step_run),
     .sequencer_arbiter_ready(sequencer_arbiter_ready),
     .arbiter_sequencer_valid_s0(arbiter_sequencer_valid_s0)
 );

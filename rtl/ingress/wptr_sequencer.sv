@@ -18,7 +18,8 @@ module wptr_sequencer
     output logic                     sequencer_issue,
     output cycle_t                   sequencer_cycle_count,
     output sequence_t                sequencer_csr_commit_sequence,
-    output logic                     sequencer_csr_active_bank
+    output logic                     sequencer_csr_active_bank,
+    output logic                     sequencer_mass_cancel_bank
 );
 
   localparam int unsigned CREDIT_W = $clog2(AUDIT_BUFFER_RECORDS + 1);
@@ -90,6 +91,7 @@ module wptr_sequencer
 
   assign sequencer_csr_commit_sequence = commit_sequence_q;
   assign sequencer_csr_active_bank = bank_q;
+  assign sequencer_mass_cancel_bank = bank_q ^ commit_q;
 
   // DECODE
   // Beats 5 to 7 are zero or checked at ingress

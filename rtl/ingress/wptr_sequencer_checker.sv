@@ -16,6 +16,7 @@ module wptr_sequencer_checker
     input cycle_t                   sequencer_cycle_count,
     input sequence_t                sequencer_csr_commit_sequence,
     input logic                     sequencer_csr_active_bank,
+    input logic                     sequencer_mass_cancel_bank,
     input logic      [CREDIT_W-1:0] credit_count_q,
     input sequence_t                sequence_q
 );
@@ -69,6 +70,13 @@ module wptr_sequencer_checker
   ))
   else $error("commit sequence moved without a commit");
 
+  // NEXT-CYCLE BANK
+  assert property (@(posedge clk) disable iff (!rst_n) ##2 sequencer_pipeline_txn_s1.valid |->
+      sequencer_pipeline_txn_s1.bank == $past(
+      sequencer_mass_cancel_bank, 2
+  ))
+  else $error("bank of a transaction differs from the bank announced for it");
+
 endmodule
 
 bind wptr_sequencer wptr_sequencer_checker #(
@@ -85,6 +93,7 @@ bind wptr_sequencer wptr_sequencer_checker #(
     .sequencer_cycle_count(sequencer_cycle_count),
     .sequencer_csr_commit_sequence(sequencer_csr_commit_sequence),
     .sequencer_csr_active_bank(sequencer_csr_active_bank),
+    .sequencer_mass_cancel_bank(sequencer_mass_cancel_bank),
     .credit_count_q(credit_count_q),
     .sequence_q(sequence_q)
 );

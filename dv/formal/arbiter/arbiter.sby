@@ -1,18 +1,21 @@
 [tasks]
-prove
-cover
+prove prove_mode ports
+cover cover_mode ports
+prove_steps prove_mode steps
+cover_steps cover_mode steps
 
 [options]
-prove: mode prove
-cover: mode cover
-cover: depth 40
+prove_mode: mode prove
+cover_mode: mode cover
+cover_mode: depth 40
 
 [engines]
-prove: abc pdr
-cover: smtbmc yices
+prove_mode: abc pdr
+cover_mode: smtbmc yices
 
 [script]
-read_slang --top wptr_arbiter_formal -G MAX_REPORT_RUN=3 wptr_pkg.sv wptr_rr_arbiter.sv wptr_arbiter.sv wptr_arbiter_formal.sv
+ports: read_slang --top wptr_arbiter_formal -G MAX_REPORT_RUN=3 -G MAX_STEP_RUN=2 -G FREE_STEPS=0 wptr_pkg.sv wptr_rr_arbiter.sv wptr_arbiter.sv wptr_arbiter_formal.sv
+steps: read_slang --top wptr_arbiter_formal -G MAX_REPORT_RUN=3 -G MAX_STEP_RUN=2 -G FREE_STEPS=1 wptr_pkg.sv wptr_rr_arbiter.sv wptr_arbiter.sv wptr_arbiter_formal.sv
 prep -top wptr_arbiter_formal
 
 [files]

@@ -1,8 +1,8 @@
-// Round-robin arbiter test for several requester counts.
+// Round-robin arbiter at several requester counts and the transaction arbiter.
 module wptr_arbiter_tb;
 
-  localparam int unsigned WATCHDOG_CYCLES = 100000;
-  localparam int unsigned HARNESSES = 4;
+  localparam int unsigned WATCHDOG_CYCLES = 200000;
+  localparam int unsigned HARNESSES = 5;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -42,11 +42,20 @@ module wptr_arbiter_tb;
       .done (done[3])
   );
 
+  wptr_arbiter_class_harness u_arbiter_class (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .done (done[4])
+  );
+
   initial begin
     int unsigned cycle;
     repeat (3) @(posedge clk);
     #2 rst_n = 1'b1;
     if (u_arbiter_8.u_arbiter.u_wptr_rr_arbiter_checker.N != 8) $fatal(1, "checker not bound");
+    if ($bits(u_arbiter_class.u_arbiter.u_wptr_arbiter_checker.step_streak_q) != 9) begin
+      $fatal(1, "arbiter checker not bound");
+    end
 
     cycle = 0;
     while (!(&done) && cycle < WATCHDOG_CYCLES) begin

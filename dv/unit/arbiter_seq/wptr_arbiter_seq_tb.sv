@@ -29,12 +29,15 @@ module wptr_arbiter_seq_tb;
   session_t step_session;
   slot_t step_slot;
   generation_t step_generation;
+  venue_t step_venue;
+  logic step_hold;
   logic step_grant;
   logic query_request;
   account_t query_account;
   instrument_t query_instrument;
   logic query_grant;
   logic [7:0] report_run;
+  logic [7:0] step_run;
   logic sequencer_ready;
   logic arbiter_valid_s0;
   source_t arbiter_source_s0;
@@ -48,6 +51,7 @@ module wptr_arbiter_seq_tb;
   cycle_t cycle_count;
   sequence_t commit_sequence;
   logic active_bank;
+  logic mass_cancel_bank;
 
   wptr_arbiter u_arbiter (
       .clk(clk),
@@ -64,12 +68,15 @@ module wptr_arbiter_seq_tb;
       .mass_cancel_arbiter_session(step_session),
       .mass_cancel_arbiter_slot(step_slot),
       .mass_cancel_arbiter_generation(step_generation),
+      .mass_cancel_arbiter_venue(step_venue),
+      .mass_cancel_arbiter_hold(step_hold),
       .arbiter_mass_cancel_grant(step_grant),
       .csr_arbiter_query_request(query_request),
       .csr_arbiter_query_account(query_account),
       .csr_arbiter_query_instrument(query_instrument),
       .arbiter_csr_query_grant(query_grant),
       .csr_arbiter_report_run(report_run),
+      .csr_arbiter_step_run(step_run),
       .sequencer_arbiter_ready(sequencer_ready),
       .arbiter_sequencer_valid_s0(arbiter_valid_s0),
       .arbiter_sequencer_source_s0(arbiter_source_s0),
@@ -94,7 +101,8 @@ module wptr_arbiter_seq_tb;
       .sequencer_issue(issue),
       .sequencer_cycle_count(cycle_count),
       .sequencer_csr_commit_sequence(commit_sequence),
-      .sequencer_csr_active_bank(active_bank)
+      .sequencer_csr_active_bank(active_bank),
+      .sequencer_mass_cancel_bank(mass_cancel_bank)
   );
 
   // SOURCES
@@ -109,6 +117,7 @@ module wptr_arbiter_seq_tb;
   int unsigned present_percent;
   int unsigned return_percent;
   int unsigned commit_percent;
+  int unsigned hold_percent;
   longint unsigned waited[SOURCES];
 
   function automatic item_t random_item(int unsigned source);
@@ -119,6 +128,7 @@ module wptr_arbiter_seq_tb;
     item.malformed = 1'($urandom);
     if (source == STEP) begin
       item.record = step_record(3'($urandom), 17'($urandom), 16'($urandom));
+      item.record[26:24] = 3'($urandom);
       item.malformed = 1'b0;
     end else if (source == QUERY) begin
       item.record = query_record(12'($urandom), 16'($urandom));
@@ -134,6 +144,7 @@ module wptr_arbiter_seq_tb;
   longint unsigned strategy_grant_cycle[STRATEGY_PORTS];
   bit strategy_ever_granted[STRATEGY_PORTS];
   int unsigned report_streak;
+  int unsigned step_streak;
   int unsigned credits;
 
   // SEQUENCER MODEL
@@ -151,6 +162,9 @@ module wptr_arbiter_seq_tb;
   int unsigned grants_by_source[SOURCES];
   int unsigned run_cut_grants;
   int unsigned cooldown_skips;
+  int unsigned step_run_cuts;
+  int unsigned query_over_step;
+  int unsigned held_reports;
   int unsigned credit_stalls;
   int unsigned commit_old_bank_next;
   int unsigned commit_new_bank_after;
@@ -172,6 +186,7 @@ module wptr_arbiter_seq_tb;
       report_last = VENUE_PORTS - 1;
       strategy_last = STRATEGY_PORTS - 1;
       report_streak = 0;
+      step_streak = 0;
       credits = AUDIT_RECORDS;
       expected_txn.delete();
       expected_source = -1;
@@ -186,6 +201,7 @@ module wptr_arbiter_seq_tb;
       strategy_request <= '0;
       step_request <= 1'b0;
       query_request <= 1'b0;
+      step_hold <= 1'b0;
       commit <= 1'b0;
       credit_return <= 1'b0;
       ptp_time <= {$urandom, $urandom};
@@ -197,6 +213,8 @@ module wptr_arbiter_seq_tb;
       bit nonreport_waiting;
       bit nonreport_eligible;
       int unsigned run_limit;
+      int unsigned step_limit;
+      bit step_allowed;
       int granted;
       longint unsigned wait_limit;
 
@@ -259,20 +277,23 @@ module wptr_arbiter_seq_tb;
       nonreport_waiting = step_request || query_request || strategy_request != '0;
       nonreport_eligible = step_request || query_request || strategy_eligible_any;
       run_limit = report_run == 0 ? 1 : int'(report_run);
+      step_limit = step_run == 0 ? 1 : int'(step_run);
+      step_allowed = step_request && !(strategy_eligible_any && step_streak >= step_limit);
 
       granted = -1;
       if (credits == 0) begin
         if (request_now != '0) credit_stalls++;
-      end else if (report_request != '0 && !(nonreport_eligible && report_streak >= run_limit)) begin
+      end else if (report_request != '0 && !step_hold &&
+                   !(nonreport_eligible && report_streak >= run_limit)) begin
         for (int unsigned step = 1; step <= VENUE_PORTS; step++) begin
           int unsigned port;
           port = (report_last + step) % VENUE_PORTS;
           if (granted < 0 && report_request[port]) granted = int'(REPORT_BASE + port);
         end
-      end else if (step_request) begin
-        granted = STEP;
       end else if (query_request) begin
         granted = QUERY;
+      end else if (step_allowed) begin
+        granted = STEP;
       end else if (strategy_eligible_any) begin
         for (int unsigned step = 1; step <= STRATEGY_PORTS; step++) begin
           int unsigned port;
@@ -281,10 +302,13 @@ module wptr_arbiter_seq_tb;
             granted = int'(port);
         end
       end
-      if (report_request != '0 && granted >= 0 &&
+      if (report_request != '0 && !step_hold && granted >= 0 &&
           (granted < int'(REPORT_BASE) || granted >= int'(STEP))) begin
         run_cut_grants++;
       end
+      if (step_request && granted >= 0 && granted < int'(REPORT_BASE)) step_run_cuts++;
+      if (step_request && granted == int'(QUERY)) query_over_step++;
+      if (step_hold && report_request != '0 && credits != 0) held_reports++;
       if (credits != 0 && report_request == '0 && !step_request && !query_request) begin
         for (int unsigned port = 0; port < STRATEGY_PORTS; port++) begin
           if (strategy_request[port] && strategy_cooling(port)) cooldown_skips++;
@@ -304,6 +328,11 @@ module wptr_arbiter_seq_tb;
         report_streak = 0;
       end else if (granted >= int'(REPORT_BASE)) begin
         report_streak++;
+      end
+      if (strategy_request == '0 || (granted >= 0 && granted < int'(REPORT_BASE))) begin
+        step_streak = 0;
+      end else if (granted == int'(STEP)) begin
+        step_streak++;
       end
       if (granted >= 0 && granted < int'(REPORT_BASE)) begin
         strategy_last = granted;
@@ -330,12 +359,14 @@ module wptr_arbiter_seq_tb;
       // Counted in cycles that had a credit, each of which grants something
       // unless every request is a strategy port in its cooldown. A waiting
       // internal request takes every cut from a report run, so the classes
-      // below it count only the cycles without one.
+      // below it count only the cycles without one. A report does not count
+      // a held cycle.
       wait_limit = longint'(run_limit) * 12 + 76;
       for (int unsigned source = 0; source < SOURCES; source++) begin
         bit outranked;
         outranked = (source < REPORT_BASE && (step_request || query_request)) ||
-            (source == QUERY && step_request);
+            (source == STEP && query_request) ||
+            (source >= REPORT_BASE && source < STEP && step_hold);
         if (!request_now[source] || grant_now[source]) begin
           waited[source] = 0;
         end else if (credits != 0 && !outranked) begin
@@ -375,6 +406,7 @@ module wptr_arbiter_seq_tb;
         step_session <= waiting[STEP][0].record[18:16];
         step_slot <= waiting[STEP][0].record[80:64];
         step_generation <= waiting[STEP][0].record[111:96];
+        step_venue <= waiting[STEP][0].record[26:24];
       end
       query_request <= presented[QUERY];
       if (presented[QUERY]) begin
@@ -382,6 +414,7 @@ module wptr_arbiter_seq_tb;
         query_instrument <= waiting[QUERY][0].record[47:32];
       end
 
+      step_hold <= $urandom_range(99) < hold_percent;
       credit_return <= unreturned > 0 && $urandom_range(99) < return_percent;
       commit <= $urandom_range(999) < commit_percent;
       commit_history[2] = commit_history[1];
@@ -438,6 +471,8 @@ module wptr_arbiter_seq_tb;
     return_percent = 90;
     commit_percent = 20;
     report_run = 8'd8;
+    step_run = 8'd8;
+    hold_percent = 5;
 
     wait_cycles(3);
     @(posedge clk);
@@ -482,6 +517,30 @@ module wptr_arbiter_seq_tb;
     wait_cycles(3000);
     drain();
 
+    // Steps and strategy records saturated, several step runs
+    for (int unsigned index = 0; index < 4; index++) begin
+      case (index)
+        0: step_run = 8'd0;
+        1: step_run = 8'd1;
+        2: step_run = 8'd3;
+        default: step_run = 8'd255;
+      endcase
+      set_load(10, 10, 0);
+      arrival_percent[STEP] = 100;
+      present_percent = 100;
+      wait_cycles(2000);
+      drain();
+      present_percent = 70;
+    end
+    step_run = 8'd2;
+
+    // Frequent holds with queries and steps waiting together
+    hold_percent = 30;
+    set_load(5, 5, 50);
+    wait_cycles(3000);
+    drain();
+    hold_percent = 5;
+
     // The audit buffer fills when credits stop coming back
     set_load(30, 30, 5);
     return_percent = 0;
@@ -514,6 +573,9 @@ module wptr_arbiter_seq_tb;
     end
     if (run_cut_grants == 0) $fatal(1, "the report run bound never cut in");
     if (cooldown_skips == 0) $fatal(1, "the strategy cooldown never held a port back");
+    if (step_run_cuts == 0) $fatal(1, "the step run bound never cut in");
+    if (query_over_step == 0) $fatal(1, "no query granted over a waiting step");
+    if (held_reports == 0) $fatal(1, "no held cycle with a report waiting");
     if (commit_old_bank_next == 0 || commit_new_bank_after == 0) begin
       $fatal(1, "commit edges not covered: %0d at c+1, %0d at c+2", commit_old_bank_next,
              commit_new_bank_after);
@@ -522,6 +584,8 @@ module wptr_arbiter_seq_tb;
     $display("run cuts %0d, cooldown holds %0d, credit stalls %0d, commits at c+1 %0d, c+2 %0d",
              run_cut_grants, cooldown_skips, credit_stalls, commit_old_bank_next,
              commit_new_bank_after);
+    $display("step run cuts %0d, queries over a step %0d, held cycles with reports %0d",
+             step_run_cuts, query_over_step, held_reports);
     $display("TEST PASSED");
     $finish;
   end

@@ -96,12 +96,15 @@ module wptr_ingress_chain_tb;
       .mass_cancel_arbiter_session(step_session),
       .mass_cancel_arbiter_slot(step_slot),
       .mass_cancel_arbiter_generation(step_generation),
+      .mass_cancel_arbiter_venue('0),
+      .mass_cancel_arbiter_hold(1'b0),
       .arbiter_mass_cancel_grant(step_grant),
       .csr_arbiter_query_request(query_request),
       .csr_arbiter_query_account(query_account),
       .csr_arbiter_query_instrument(query_instrument),
       .arbiter_csr_query_grant(query_grant),
       .csr_arbiter_report_run(8'd8),
+      .csr_arbiter_step_run(8'd8),
       .sequencer_arbiter_ready(sequencer_ready),
       .arbiter_sequencer_valid_s0(arbiter_valid_s0),
       .arbiter_sequencer_source_s0(arbiter_source_s0),
@@ -124,7 +127,8 @@ module wptr_ingress_chain_tb;
       .sequencer_issue(issue),
       .sequencer_cycle_count(cycle_count),
       .sequencer_csr_commit_sequence(commit_sequence),
-      .sequencer_csr_active_bank(active_bank)
+      .sequencer_csr_active_bank(active_bank),
+      .sequencer_mass_cancel_bank()
   );
 
   // STIMULUS STATE
