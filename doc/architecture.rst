@@ -57,6 +57,10 @@ Units
    * - Control registers
      - ``rtl/csr``
      - AXI4-Lite slave, registers, interrupt, exposure query
+   * - Mass cancel
+     - ``rtl/mass_cancel``
+     - Disconnect and ``MASS_CANCEL`` requests, walks over the session
+       lists, steps to the arbiter
 
 Shared pieces sit in ``rtl/common``: the package ``wptr_pkg`` (record
 layouts, reasons, unit interface types and stage numbers), RAM wrappers,
@@ -519,6 +523,11 @@ sessions and ``MASS_CANCEL`` commands into requests, walks one request at a
 time over its session's list, and hands steps to the arbiter. It never writes
 order state. Steps are decided in the pipeline like strategy cancels, so the
 unit only has to pick orders and keep each step's credit safe.
+
+In ``wptr_top`` the unit takes its requests from the link inputs and the
+register file, and its views of the pipeline from the arbiter's stage-0
+register, the sequencer, the egress credits, a fourth copy of the decided
+record and the bulk-load writes. It has no port of its own on the gate.
 
 List word
 ~~~~~~~~~

@@ -530,7 +530,7 @@ The host can also cancel, through ``MASS_CANCEL``, the live orders of one
 session, of one session and one account, or of one account on every session.
 The gate carries out each such request as a walk over the session's list of
 live orders, and sends each cancel of the walk as a transaction of its own,
-a step. The mass-cancel unit is not yet connected in the gate.
+a step.
 
 .. list-table::
    :header-rows: 1
@@ -1456,14 +1456,14 @@ table below refuses also answers SLVERR, and it changes nothing.
      - ``MASS_CANCEL``
      - WO
      - [2:0] session, [8] account filter, [9] all sessions, [27:16]
-       account; a write starts the walk. Bit 9 walks the account's orders
-       on every session and is valid only with bit 8 set. The write is
-       refused when bit 9 is set without bit 8, or while the walker cannot
-       take a new request.
+       account. A write raises a host request. Bit 9 covers the account's
+       orders on every session and is valid only with bit 8 set. The write
+       is refused when bit 9 is set without bit 8, or while a host command
+       is in progress.
    * - 0x05C
      - ``MASS_CANCEL_STATUS``
      - RO
-     - [0] busy
+     - [0] busy, [1] host command in progress
    * - 0x060
      - ``QUERY_KEY``
      - RW

@@ -494,7 +494,7 @@ module wptr_csr
       ADDRESS_FAIL_CLOSED: read_value[0] = audit_csr_fail_closed;
       ADDRESS_IRQ_STATUS: read_value[IRQ_BITS-1:0] = irq_status_q;
       ADDRESS_IRQ_ENABLE: read_value[IRQ_BITS-1:0] = irq_enable_q;
-      ADDRESS_MASS_CANCEL_STATUS: read_value[0] = mass_cancel_csr_busy;
+      ADDRESS_MASS_CANCEL_STATUS: read_value[1:0] = {!mass_cancel_csr_ready, mass_cancel_csr_busy};
       ADDRESS_QUERY_KEY: begin
         read_value[11:0]  = query_account_q;
         read_value[31:16] = query_instrument_q;

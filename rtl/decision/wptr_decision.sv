@@ -50,7 +50,8 @@ module wptr_decision
     output logic     decision_egress_accept_s22,
     output decided_t decision_audit_decided_s22,
     output decided_t decision_egress_decided_s22,
-    output decided_t decision_csr_decided_s22
+    output decided_t decision_csr_decided_s22,
+    output decided_t decision_mass_cancel_decided_s22
 );
 
   // STAGE VALID
@@ -465,5 +466,6 @@ module wptr_decision
   assign decision_audit_decided_s22 = decided_s22;
   assign decision_egress_decided_s22 = decided_s22;
   assign decision_csr_decided_s22 = decided_s22;
+  assign decision_mass_cancel_decided_s22 = decided_s22;
 
 endmodule

@@ -25,7 +25,10 @@ module wptr_egress
     output logic [STRATEGY_PORTS-1:0]             m_response_tlast,
 
     // INGRESS
-    output logic [STRATEGY_PORTS-1:0] egress_ingress_slot_return
+    output logic [STRATEGY_PORTS-1:0] egress_ingress_slot_return,
+
+    // MASS CANCEL
+    output wptr_mass_cancel_pkg::credit_count_t [VENUE_PORTS-1:0] egress_mass_cancel_credit_free
 );
 
   localparam int unsigned CREDIT_W = $clog2(EGRESS_RECORDS + 1);
@@ -95,10 +98,8 @@ module wptr_egress
 
   // CREDITS
   logic [VENUE_PORTS-1:0] venue_record_done;
-  // verilator lint_off UNUSEDSIGNAL
-  logic [VENUE_PORTS-1:0] credit_take_s22;  // checker
-  logic [VENUE_PORTS-1:0][CREDIT_W-1:0] credit_free;  // checker
-  // verilator lint_on UNUSEDSIGNAL
+  logic [VENUE_PORTS-1:0] credit_take_s22;
+  logic [VENUE_PORTS-1:0][CREDIT_W-1:0] credit_free;
 
   wptr_egress_credit u_credit (
       .clk(clk),
@@ -110,6 +111,12 @@ module wptr_egress
       .credit_take_s22(credit_take_s22),
       .credit_free(credit_free)
   );
+
+  // Free credits after the take in stage 22
+  for (genvar venue = 0; venue < VENUE_PORTS; venue++) begin : g_mass_cancel_free
+    assign egress_mass_cancel_credit_free[venue] = credit_free[venue] -
+        CREDIT_W'(credit_take_s22[venue]);
+  end
 
   // FORMAT, STAGE 22
   // Only the fields of the records are read

@@ -6,30 +6,32 @@ module wptr_egress_checker
     parameter int unsigned VENUE_COUNT_W = 6,
     parameter int unsigned SLOT_OWED_W   = 4
 ) (
-    input logic                                             clk,
-    input logic                                             rst_n,
-    input logic                                             init_active,
-    input vote_t                                            egress_decision_vote_s21,
-    input logic                                             decision_egress_accept_s22,
-    input decided_t                                         decision_egress_decided_s22,
-    input logic     [   VENUE_PORTS-1:0][       BEAT_W-1:0] m_venue_tdata,
-    input logic     [   VENUE_PORTS-1:0]                    m_venue_tvalid,
-    input logic     [   VENUE_PORTS-1:0]                    m_venue_tready,
-    input logic     [   VENUE_PORTS-1:0]                    m_venue_tlast,
-    input logic     [STRATEGY_PORTS-1:0][       BEAT_W-1:0] m_response_tdata,
-    input logic     [STRATEGY_PORTS-1:0]                    m_response_tvalid,
-    input logic     [STRATEGY_PORTS-1:0]                    m_response_tready,
-    input logic     [STRATEGY_PORTS-1:0]                    m_response_tlast,
-    input logic     [   VENUE_PORTS-1:0][     CREDIT_W-1:0] credit_free,
-    input logic     [   VENUE_PORTS-1:0]                    credit_take_s22,
-    input logic     [   VENUE_PORTS-1:0]                    venue_record_done,
-    input logic                                             venue_push_s23,
-    input logic     [   VENUE_PORTS-1:0]                    venue_push,
-    input logic     [   VENUE_PORTS-1:0]                    venue_push_ready,
-    input logic     [   VENUE_PORTS-1:0][VENUE_COUNT_W-1:0] venue_count,
-    input logic     [STRATEGY_PORTS-1:0]                    response_push,
-    input logic     [STRATEGY_PORTS-1:0]                    response_push_ready,
-    input logic     [STRATEGY_PORTS-1:0][  SLOT_OWED_W-1:0] slot_owed_q
+    input logic                                                    clk,
+    input logic                                                    rst_n,
+    input logic                                                    init_active,
+    input credit_request_t                                         decision_egress_credit_s20,
+    input vote_t                                                   egress_decision_vote_s21,
+    input logic                                                    decision_egress_accept_s22,
+    input decided_t                                                decision_egress_decided_s22,
+    input logic            [   VENUE_PORTS-1:0][       BEAT_W-1:0] m_venue_tdata,
+    input logic            [   VENUE_PORTS-1:0]                    m_venue_tvalid,
+    input logic            [   VENUE_PORTS-1:0]                    m_venue_tready,
+    input logic            [   VENUE_PORTS-1:0]                    m_venue_tlast,
+    input logic            [STRATEGY_PORTS-1:0][       BEAT_W-1:0] m_response_tdata,
+    input logic            [STRATEGY_PORTS-1:0]                    m_response_tvalid,
+    input logic            [STRATEGY_PORTS-1:0]                    m_response_tready,
+    input logic            [STRATEGY_PORTS-1:0]                    m_response_tlast,
+    input logic            [   VENUE_PORTS-1:0][     CREDIT_W-1:0] credit_free,
+    input logic            [   VENUE_PORTS-1:0]                    credit_take_s22,
+    input logic            [   VENUE_PORTS-1:0]                    venue_record_done,
+    input logic                                                    venue_push_s23,
+    input logic            [   VENUE_PORTS-1:0]                    venue_push,
+    input logic            [   VENUE_PORTS-1:0]                    venue_push_ready,
+    input logic            [   VENUE_PORTS-1:0][VENUE_COUNT_W-1:0] venue_count,
+    input logic            [STRATEGY_PORTS-1:0]                    response_push,
+    input logic            [STRATEGY_PORTS-1:0]                    response_push_ready,
+    input logic            [STRATEGY_PORTS-1:0][  SLOT_OWED_W-1:0] slot_owed_q,
+    input logic            [   VENUE_PORTS-1:0][     CREDIT_W-1:0] egress_mass_cancel_credit_free
 );
 
   localparam reason_mask_t VENUE_BUSY_MASK = reason_mask_t'(1) << (REASON_VENUE_BUSY - 1);
@@ -138,6 +140,19 @@ module wptr_egress_checker
     assert property (@(posedge clk) disable iff (!rst_n)
         venue_push[venue] |-> venue_push_ready[venue])
     else $error("venue %0d: FIFO overflow", venue);
+
+    // The walker sees the credits left once stage 22 has taken its own
+    assert property (@(posedge clk) disable iff (!rst_n)
+        32'(egress_mass_cancel_credit_free[venue]) + 32'(credit_take_s22[venue]) +
+        32'(venue_count[venue]) + 32'(venue_push[venue]) == EGRESS_RECORDS)
+    else
+      $error(
+          "venue %0d: %0d free for steps, take %b, %0d queued",
+          venue,
+          egress_mass_cancel_credit_free[venue],
+          credit_take_s22[venue],
+          venue_count[venue]
+      );
   end
 
   for (genvar port = 0; port < STRATEGY_PORTS; port++) begin : g_slot
@@ -167,6 +182,12 @@ module wptr_egress_checker
       (egress_decision_vote_s21.if_ahead_rejected & ~egress_decision_vote_s21.if_ahead_commits) ==
       '0)
   else $error("venue busy only if the transaction ahead is rejected");
+
+  // A step has its credit reserved at grant
+  assert property (@(posedge clk) disable iff (!rst_n)
+      decision_egress_credit_s20.valid && decision_egress_credit_s20.kind == CREDIT_STEP |=>
+      egress_decision_vote_s21 == '0)
+  else $error("step voted venue busy");
 
   // DECISION INTERFACE
   logic   venue_record_s22;
@@ -217,6 +238,7 @@ bind wptr_egress wptr_egress_checker #(
     .clk(clk),
     .rst_n(rst_n),
     .init_active(init_active),
+    .decision_egress_credit_s20(decision_egress_credit_s20),
     .egress_decision_vote_s21(egress_decision_vote_s21),
     .decision_egress_accept_s22(decision_egress_accept_s22),
     .decision_egress_decided_s22(decision_egress_decided_s22),
@@ -237,5 +259,6 @@ bind wptr_egress wptr_egress_checker #(
     .venue_count(venue_count),
     .response_push(response_push),
     .response_push_ready(response_push_ready),
-    .slot_owed_q(slot_owed_q)
+    .slot_owed_q(slot_owed_q),
+    .egress_mass_cancel_credit_free(egress_mass_cancel_credit_free)
 );

@@ -17,6 +17,7 @@ rtl/order/wptr_order_checker.sv
 rtl/order/wptr_order_index_checker.sv
 rtl/order/wptr_order_free_checker.sv
 rtl/order/wptr_order_links_checker.sv
+rtl/mass_cancel/wptr_mass_cancel_checker.sv
 rtl/position/wptr_position_checker.sv
 rtl/rate/wptr_rate_checker.sv
 rtl/top/wptr_top_port_checker.sv

@@ -222,21 +222,25 @@ module wptr_top
   end
 
   // ARBITER AND SEQUENCER
-  // verilator lint_off UNUSEDSIGNAL
-  logic arbiter_mass_cancel_grant;  // checker
-  // verilator lint_on UNUSEDSIGNAL
+  logic mass_cancel_arbiter_request;
+  session_t mass_cancel_arbiter_session;
+  slot_t mass_cancel_arbiter_slot;
+  generation_t mass_cancel_arbiter_generation;
+  venue_t mass_cancel_arbiter_venue;
+  logic mass_cancel_arbiter_hold;
+  logic arbiter_mass_cancel_grant;
   logic csr_arbiter_query_request;
   account_t csr_arbiter_query_account;
   instrument_t csr_arbiter_query_instrument;
   logic arbiter_csr_query_grant;
   logic [7:0] csr_arbiter_report_run;
+  logic [7:0] csr_arbiter_step_run;
   logic sequencer_arbiter_ready;
   logic arbiter_sequencer_valid_s0;
   source_t arbiter_sequencer_source_s0;
   logic [RECORD_W-1:0] arbiter_sequencer_record_s0;
   logic arbiter_sequencer_malformed_s0;
 
-  // Mass cancel is not connected yet, so its request is tied off.
   wptr_arbiter u_arbiter (
       .clk(clk),
       .rst_n(sync_rst_n),
@@ -248,16 +252,19 @@ module wptr_top
       .strategy_arbiter_record(strategy_arbiter_record),
       .strategy_arbiter_malformed(strategy_arbiter_malformed),
       .arbiter_strategy_grant(arbiter_strategy_grant),
-      .mass_cancel_arbiter_request(1'b0),
-      .mass_cancel_arbiter_session('0),
-      .mass_cancel_arbiter_slot('0),
-      .mass_cancel_arbiter_generation('0),
+      .mass_cancel_arbiter_request(mass_cancel_arbiter_request),
+      .mass_cancel_arbiter_session(mass_cancel_arbiter_session),
+      .mass_cancel_arbiter_slot(mass_cancel_arbiter_slot),
+      .mass_cancel_arbiter_generation(mass_cancel_arbiter_generation),
+      .mass_cancel_arbiter_venue(mass_cancel_arbiter_venue),
+      .mass_cancel_arbiter_hold(mass_cancel_arbiter_hold),
       .arbiter_mass_cancel_grant(arbiter_mass_cancel_grant),
       .csr_arbiter_query_request(csr_arbiter_query_request),
       .csr_arbiter_query_account(csr_arbiter_query_account),
       .csr_arbiter_query_instrument(csr_arbiter_query_instrument),
       .arbiter_csr_query_grant(arbiter_csr_query_grant),
       .csr_arbiter_report_run(csr_arbiter_report_run),
+      .csr_arbiter_step_run(csr_arbiter_step_run),
       .sequencer_arbiter_ready(sequencer_arbiter_ready),
       .arbiter_sequencer_valid_s0(arbiter_sequencer_valid_s0),
       .arbiter_sequencer_source_s0(arbiter_sequencer_source_s0),
@@ -274,6 +281,7 @@ module wptr_top
   // verilator lint_on UNUSEDSIGNAL
   sequence_t sequencer_csr_commit_sequence;
   cycle_t sequencer_cycle_count;
+  logic sequencer_mass_cancel_bank;
 
   wptr_sequencer #(
       .AUDIT_BUFFER_RECORDS(AUDIT_BUFFER_RECORDS)
@@ -292,7 +300,8 @@ module wptr_top
       .sequencer_issue(sequencer_issue),
       .sequencer_cycle_count(sequencer_cycle_count),
       .sequencer_csr_commit_sequence(sequencer_csr_commit_sequence),
-      .sequencer_csr_active_bank(sequencer_csr_active_bank)
+      .sequencer_csr_active_bank(sequencer_csr_active_bank),
+      .sequencer_mass_cancel_bank(sequencer_mass_cancel_bank)
   );
 
   // SHADOW BANKS
@@ -443,21 +452,20 @@ module wptr_top
   );
 
   // SESSION LISTS
-  // Mass cancel is not connected yet, so the walker port is idle, and no
-  // register shows the list counts.
-  // verilator lint_off UNUSEDSIGNAL
+  wptr_order_links_pkg::walker_read_t walker_links_read_l0;
   logic links_walker_read_ready;
   wptr_order_links_pkg::links_result_t links_walker_result_l4;
   wptr_order_links_pkg::links_remove_t links_walker_remove_l4;
   wptr_order_links_pkg::links_heads_t links_walker_head;
-  wptr_order_links_pkg::links_count_t [STRATEGY_PORTS-1:0] links_csr_session_count;
+  // verilator lint_off UNUSEDSIGNAL
+  wptr_order_links_pkg::links_count_t [STRATEGY_PORTS-1:0] links_csr_session_count;  // no register
   // verilator lint_on UNUSEDSIGNAL
 
   wptr_order_links u_order_links (
       .clk(clk),
       .rst_n(sync_rst_n),
       .order_links_op_l0(order_links_op_s22),
-      .walker_links_read_l0('0),
+      .walker_links_read_l0(walker_links_read_l0),
       .links_walker_read_ready(links_walker_read_ready),
       .links_walker_result_l4(links_walker_result_l4),
       .links_walker_remove_l4(links_walker_remove_l4),
@@ -536,6 +544,7 @@ module wptr_top
   decided_t decision_audit_decided_s22;
   decided_t decision_egress_decided_s22;
   decided_t decision_csr_decided_s22;
+  decided_t decision_mass_cancel_decided_s22;
 
   wptr_decision u_decision (
       .clk(clk),
@@ -573,7 +582,8 @@ module wptr_top
       .decision_egress_accept_s22(decision_egress_accept_s22),
       .decision_audit_decided_s22(decision_audit_decided_s22),
       .decision_egress_decided_s22(decision_egress_decided_s22),
-      .decision_csr_decided_s22(decision_csr_decided_s22)
+      .decision_csr_decided_s22(decision_csr_decided_s22),
+      .decision_mass_cancel_decided_s22(decision_mass_cancel_decided_s22)
   );
 
   // The decision unit has no accept output for the rate limiter. Every accept
@@ -582,6 +592,8 @@ module wptr_top
   assign decision_rate_accept_s22 = decision_egress_accept_s22;
 
   // EGRESS
+  wptr_mass_cancel_pkg::credit_count_t [VENUE_PORTS-1:0] egress_mass_cancel_credit_free;
+
   wptr_egress u_egress (
       .clk(clk),
       .rst_n(sync_rst_n),
@@ -598,7 +610,8 @@ module wptr_top
       .m_response_tvalid(m_response_tvalid_raw),
       .m_response_tready(m_response_tready),
       .m_response_tlast(m_response_tlast),
-      .egress_ingress_slot_return(egress_ingress_slot_return)
+      .egress_ingress_slot_return(egress_ingress_slot_return),
+      .egress_mass_cancel_credit_free(egress_mass_cancel_credit_free)
   );
 
   // AUDIT LOGGER
@@ -656,15 +669,47 @@ module wptr_top
       .audit_csr_irq_error(audit_csr_irq_error)
   );
 
-  // CONTROL REGISTERS
-  // Mass cancel is not connected yet, so it is never ready and a MASS_CANCEL
-  // write answers SLVERR.
-  // verilator lint_off UNUSEDSIGNAL
-  logic [7:0] csr_arbiter_step_run;
+  // MASS CANCEL
   logic csr_mass_cancel_request;
   wptr_csr_pkg::mass_cancel_command_t csr_mass_cancel_command;
-  // verilator lint_on UNUSEDSIGNAL
+  logic mass_cancel_csr_ready;
+  logic mass_cancel_csr_busy;
+  logic mass_cancel_csr_done;
+  header_t arbiter_sequencer_header_s0;
 
+  assign arbiter_sequencer_header_s0 = header_t'(arbiter_sequencer_record_s0[$bits(header_t)-1:0]);
+
+  wptr_mass_cancel u_mass_cancel (
+      .clk(clk),
+      .rst_n(sync_rst_n),
+      .strategy_link_up(strategy_link_up),
+      .csr_mass_cancel_request(csr_mass_cancel_request),
+      .csr_mass_cancel_command(csr_mass_cancel_command),
+      .mass_cancel_csr_ready(mass_cancel_csr_ready),
+      .mass_cancel_csr_busy(mass_cancel_csr_busy),
+      .mass_cancel_csr_done(mass_cancel_csr_done),
+      .mass_cancel_arbiter_request(mass_cancel_arbiter_request),
+      .mass_cancel_arbiter_session(mass_cancel_arbiter_session),
+      .mass_cancel_arbiter_slot(mass_cancel_arbiter_slot),
+      .mass_cancel_arbiter_generation(mass_cancel_arbiter_generation),
+      .mass_cancel_arbiter_venue(mass_cancel_arbiter_venue),
+      .arbiter_mass_cancel_grant(arbiter_mass_cancel_grant),
+      .mass_cancel_arbiter_hold(mass_cancel_arbiter_hold),
+      .arbiter_sequencer_valid_s0(arbiter_sequencer_valid_s0),
+      .arbiter_sequencer_source_s0(arbiter_sequencer_source_s0),
+      .arbiter_sequencer_header_s0(arbiter_sequencer_header_s0),
+      .sequencer_mass_cancel_bank(sequencer_mass_cancel_bank),
+      .egress_mass_cancel_credit_free(egress_mass_cancel_credit_free),
+      .decision_mass_cancel_decided_s22(decision_mass_cancel_decided_s22),
+      .bank_load_write(bank_load_write),
+      .walker_links_read_l0(walker_links_read_l0),
+      .links_walker_read_ready(links_walker_read_ready),
+      .links_walker_result_l4(links_walker_result_l4),
+      .links_walker_head(links_walker_head),
+      .links_walker_remove_l4(links_walker_remove_l4)
+  );
+
+  // CONTROL REGISTERS
   wptr_csr u_csr (
       .clk(clk),
       .rst_n(sync_rst_n),
@@ -717,9 +762,9 @@ module wptr_top
       .csr_rate_write(csr_rate_write),
       .csr_mass_cancel_request(csr_mass_cancel_request),
       .csr_mass_cancel_command(csr_mass_cancel_command),
-      .mass_cancel_csr_ready(1'b0),
-      .mass_cancel_csr_busy(1'b0),
-      .mass_cancel_csr_done(1'b0),
+      .mass_cancel_csr_ready(mass_cancel_csr_ready),
+      .mass_cancel_csr_busy(mass_cancel_csr_busy),
+      .mass_cancel_csr_done(mass_cancel_csr_done),
       .csr_arbiter_query_request(csr_arbiter_query_request),
       .csr_arbiter_query_account(csr_arbiter_query_account),
       .csr_arbiter_query_instrument(csr_arbiter_query_instrument),

@@ -368,7 +368,7 @@ module wptr_csr_tb;
       FAIL_CLOSED: return {31'h0, fail_closed};
       IRQ_STATUS: return {25'h0, model_irq_status};
       QUERY_STATUS: return {30'h0, model_result.found, model_query_busy};
-      MASS_CANCEL_STATUS: return {31'h0, mass_cancel_busy};
+      MASS_CANCEL_STATUS: return {30'h0, !mass_cancel_ready, mass_cancel_busy};
       QUERY_SEQ_LO: return model_query_sequence[31:0];
       QUERY_OPEN_BUY_LO: return model_result.open_buy[31:0];
       QUERY_OPEN_SELL_LO: return model_result.open_sell[31:0];

@@ -89,6 +89,7 @@ module wptr_decision_tb;
   decided_t audit_decided_s22;
   decided_t egress_decided_s22;
   decided_t csr_decided_s22;
+  decided_t mass_cancel_decided_s22;
 
   always #5 clk = !clk;
 
@@ -128,7 +129,8 @@ module wptr_decision_tb;
       .decision_egress_accept_s22(egress_accept_s22),
       .decision_audit_decided_s22(audit_decided_s22),
       .decision_egress_decided_s22(egress_decided_s22),
-      .decision_csr_decided_s22(csr_decided_s22)
+      .decision_csr_decided_s22(csr_decided_s22),
+      .decision_mass_cancel_decided_s22(mass_cancel_decided_s22)
   );
 
   // SCHEDULE
@@ -1106,7 +1108,8 @@ module wptr_decision_tb;
            accept
            ));
     end
-    if (egress_decided_s22 !== audit_decided_s22 || egress_decided_s22 !== csr_decided_s22) begin
+    if (egress_decided_s22 !== audit_decided_s22 || egress_decided_s22 !== csr_decided_s22 ||
+        egress_decided_s22 !== mass_cancel_decided_s22) begin
       fail(t, "decided outputs differ from each other");
     end
 

@@ -1,4 +1,5 @@
 rtl/common/wptr_pkg.sv
+rtl/mass_cancel/wptr_mass_cancel_pkg.sv
 -f rtl/common/common.f
 -f rtl/common/common_sim.f
 rtl/egress/wptr_egress_credit.sv

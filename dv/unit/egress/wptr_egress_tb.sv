@@ -70,6 +70,7 @@ module wptr_egress_tb;
   logic [STRATEGY_PORTS-1:0] response_tready;
   logic [STRATEGY_PORTS-1:0] response_tlast;
   logic [STRATEGY_PORTS-1:0] slot_return;
+  logic [VENUE_PORTS-1:0][$clog2(CREDITS + 1)-1:0] step_free;
 
   always #5 clk = !clk;
 
@@ -89,7 +90,8 @@ module wptr_egress_tb;
       .m_response_tvalid(response_tvalid),
       .m_response_tready(response_tready),
       .m_response_tlast(response_tlast),
-      .egress_ingress_slot_return(slot_return)
+      .egress_ingress_slot_return(slot_return),
+      .egress_mass_cancel_credit_free(step_free)
   );
 
   // STATE
@@ -132,6 +134,7 @@ module wptr_egress_tb;
   int cover_return_just_seen;
   int cover_return_not_yet_seen;
   int cover_step_in_reserve;
+  int cover_step_free_after_take;
   int cover_latency_empty_port;
   int cover_latency_behind_older;
   int cover_slot_double_event;
@@ -505,6 +508,24 @@ module wptr_egress_tb;
     end
   endtask
 
+  // The walker's free count leaves out the take of stage 21, which the model
+  // has already counted, and returns of this cycle, which land at its end.
+  task automatic check_step_free();
+    int expected;
+    for (int v = 0; v < VENUE_PORTS; v++) begin
+      expected = CREDITS - taken[v] + returned[v] - returned_in[v][cycle%HISTORY];
+      if (stage21.kind != KIND_BUBBLE && stage21.decided.send_venue &&
+          int'(stage21.credit.venue) == v) begin
+        expected++;
+      end
+      if (int'(step_free[v]) != expected) begin
+        $fatal(1, "cycle %0d: venue %0d free for steps %0d, expected %0d", cycle, v, step_free[v],
+               expected);
+      end
+    end
+    if (stage22.kind != KIND_BUBBLE && stage22.decided.send_venue) cover_step_free_after_take++;
+  endtask
+
   // READY
   function automatic logic drive_ready(int port, profile_t profile);
     if (profile.stalled[port]) return 1'b0;
@@ -695,6 +716,7 @@ module wptr_egress_tb;
     end
     check_idle_ports();
     settle_slot_events();
+    check_step_free();
 
     stage22 = stage21;
     stage21 = stage20;
@@ -895,12 +917,15 @@ module wptr_egress_tb;
     $display("coverage: first beat on empty port %0d, behind older %0d, double slot events %0d",
              cover_latency_empty_port, cover_latency_behind_older, cover_slot_double_event);
     $display("coverage: resets with records in flight %0d", cover_reset_in_flight);
+    $display("coverage: step free count checked with a take in stage 22 %0d",
+             cover_step_free_after_take);
     if (cover_order_free_5 == 0 || cover_order_free_4 == 0 || cover_cancel_free_1 == 0 ||
         cover_cancel_free_0 == 0 || cover_ahead_decides_commit == 0 ||
         cover_ahead_decides_reject == 0 || cover_return_just_seen == 0 ||
         cover_return_not_yet_seen == 0 || cover_step_in_reserve == 0 ||
         cover_latency_empty_port == 0 || cover_latency_behind_older == 0 ||
-        cover_slot_double_event == 0 || cover_reset_in_flight == 0) begin
+        cover_slot_double_event == 0 || cover_reset_in_flight == 0 ||
+        cover_step_free_after_take == 0) begin
       $fatal(1, "a coverage target was not reached");
     end
     $display("TEST PASSED");
