@@ -8,6 +8,7 @@ LINT_WAIVERS := rtl/lint_waivers.vlt
 MACRO_MODELS := $(sort $(wildcard rtl/macros/*.sv))
 
 VERILATOR ?= verilator
+VERILATOR_COVERAGE ?= verilator_coverage
 SLANG ?= slang
 YOSYS ?= yosys
 PYTHON ?= python3
@@ -18,6 +19,17 @@ TEST_TIMEOUT ?= 900
 DEFAULT_SEEDS := 1 2 3
 VERILATOR_TEST_FLAGS := --binary --timing --assert -j $(VERILATOR_JOBS) --quiet-build \
   --timescale 1ns/1ps --x-assign unique --x-initial unique
+
+# Verilator writes every C++ file anew on each build. Where ccache is
+# installed, each distinct file is compiled once per run, which covers the
+# Verilator runtime of every build and most files of every mutant build.
+CCACHE := $(shell command -v ccache 2>/dev/null)
+export CCACHE_DIR ?= $(abspath $(BUILD)/ccache)
+VERILATOR_TEST_FLAGS += $(if $(CCACHE),-MAKEFLAGS OBJCACHE=ccache)
+
+# make coverage sets COVERAGE=1 and every run writes its own coverage file.
+VERILATOR_TEST_FLAGS += $(if $(COVERAGE),--coverage-line --coverage-toggle scripts/coverage.vlt)
+coverage_file = $(if $(COVERAGE),+verilator+coverage+file+$(BUILD)/test/$(1)/seed_$(2).dat)
 
 # LINT AND ELAB TOPS
 # A top may carry parameters as top:NAME=VALUE:NAME=VALUE.
@@ -98,11 +110,18 @@ FAILED_BUILDS := $(shell grep -lx failed $(BUILD)/test/*/build.status 2>/dev/nul
 # without optimization to keep the build within minutes.
 BUILD_FLAGS_top := -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
 
+# A unit test runs for seconds, so its C++ is compiled at -O1, which builds
+# faster than the default -Os and runs as fast. Each C++ file is compiled on
+# its own rather than in groups, so a mutant build recompiles only the files
+# its change touches and takes the rest from ccache.
+UNIT_BUILD_FLAGS ?= -MAKEFLAGS OPT_FAST=-O1 --output-groups 0
+build_flags = $(if $(filter undefined,$(origin BUILD_FLAGS_$(1))),$(UNIT_BUILD_FLAGS),$(BUILD_FLAGS_$(1)))
+
 define test_build_rule
 $(BUILD)/test/$(1)/build.status: $(wildcard $(2)/*) $(SHARED_SOURCES)
 	@mkdir -p $(BUILD)/test/$(1)
 	@echo "build $(1)"
-	@if $(VERILATOR) $(VERILATOR_TEST_FLAGS) $(BUILD_FLAGS_$(1)) -f $(2)/sim.f --top-module wptr_$(1)_tb \
+	@if $(VERILATOR) $(VERILATOR_TEST_FLAGS) $(call build_flags,$(1)) -f $(2)/sim.f --top-module wptr_$(1)_tb \
 	    --Mdir $(BUILD)/test/$(1)/obj -o Vtb >$(BUILD)/test/$(1)/build.log 2>&1; then \
 	  echo ok >$$@; \
 	else \
@@ -116,7 +135,8 @@ define test_run_rule
 $(BUILD)/test/$(1)/seed_$(3).result: $(BUILD)/test/$(call build_name,$(1))/build.status FORCE
 	@mkdir -p $(BUILD)/test/$(1)
 	@scripts/run_test $(1) $(3) $(2) $(BUILD)/test/$(call build_name,$(1)) $(BUILD)/test/$(1) \
-	  $(TEST_TIMEOUT) $(if $(call is_top,$(1)),+test=$(patsubst top_%,%,$(1)))
+	  $(TEST_TIMEOUT) $(if $(call is_top,$(1)),+test=$(patsubst top_%,%,$(1))) \
+	  $(call coverage_file,$(1),$(3))
 endef
 
 $(foreach name,$(BUILD_NAMES),$(eval $(call test_build_rule,$(name),$(call build_source,$(name)))))
@@ -128,16 +148,61 @@ TEST_RESULTS := $(foreach name,$(TESTS),$(foreach seed,$(call test_seeds,$(name)
 
 $(FAILED_BUILDS): FORCE
 
-# TARGETS
-.PHONY: ci test test-long lint elab mutants formal clean FORCE
+# CHECKS
+# Every lint top, elab top and mutant row is one target that writes a result
+# line, so all stages share the one job pool of make -j.
+check_name = $(subst =,_,$(subst :,_,$(1)))
+LINT_RESULTS := $(foreach top,$(LINT_TOPS),$(BUILD)/lint/$(call check_name,$(top)).result)
+ELAB_RESULTS := $(foreach top,$(ELAB_TOPS),$(BUILD)/elab/$(call check_name,$(top)).result)
 
-# Every stage runs, one after another, and ci fails if any of them failed.
-ci:
+define check_rule
+$(BUILD)/$(1)/$(call check_name,$(2)).result: FORCE
+	@mkdir -p $(BUILD)/$(1)
+	@scripts/run_check "$(1) $(2)" $$@ $(3)
+endef
+
+$(foreach top,$(LINT_TOPS),$(eval $(call check_rule,lint,$(top), \
+  scripts/lint_top $(RTL_LIST) $(LINT_WAIVERS) $(top) $(MACRO_MODELS))))
+$(foreach top,$(ELAB_TOPS),$(eval $(call check_rule,elab,$(top), \
+  scripts/elab_top $(RTL_LIST) $(BUILD)/elab $(top) $(MACRO_MODELS))))
+
+# A mutant row starts after the builds of its tests, so the objects its own
+# build shares with them are already in the cache.
+MUTANT_TABLE := dv/mutants/mutants.tsv
+MUTANT_IDS := $(shell $(PYTHON) scripts/mutants.py ids 2>/dev/null)
+MUTANT_RESULTS := $(foreach id,$(MUTANT_IDS),$(BUILD)/mutants/$(id).result)
+mutant_tests = $(shell awk -F '\t' '$$1 == "$(1)" {print $$8}' $(MUTANT_TABLE))
+mutant_builds = $(patsubst %,$(BUILD)/test/%/build.status, \
+  $(filter $(BUILD_NAMES),$(foreach name,$(call mutant_tests,$(1)),$(call build_name,$(name)))))
+
+define mutant_rule
+$(BUILD)/mutants/$(1).result: $(call mutant_builds,$(1)) FORCE
+	@mkdir -p $(BUILD)/mutants
+	@VERILATOR_JOBS=$(VERILATOR_JOBS) $(PYTHON) scripts/mutants.py run $(1) $$@
+endef
+
+$(foreach id,$(MUTANT_IDS),$(eval $(call mutant_rule,$(id))))
+
+# TARGETS
+.PHONY: ci test test-long lint elab mutants formal coverage clean FORCE
+
+# Every check of every stage runs, and ci fails if any of them failed. Jobs
+# named first start first: the top build and the longest single checks, then
+# the top-level tests, which are the last to finish.
+BUILD_STATUSES := $(patsubst %,$(BUILD)/test/%/build.status,$(BUILD_NAMES))
+LONG_TESTS ?= top_line_rate
+CI_FIRST := $(filter $(BUILD)/test/top/build.status $(BUILD)/lint/wptr_top.result \
+  $(BUILD)/elab/wptr_top.result $(BUILD)/lint/wptr_order.result $(BUILD)/elab/wptr_order.result \
+  $(patsubst %,$(BUILD)/test/%/seed_%,$(LONG_TESTS)),$(BUILD_STATUSES) $(LINT_RESULTS) \
+  $(ELAB_RESULTS) $(TEST_RESULTS))
+
+ci: $(CI_FIRST) $(filter $(BUILD)/test/top_%,$(TEST_RESULTS)) $(LINT_RESULTS) $(BUILD_STATUSES) \
+  $(TEST_RESULTS) $(ELAB_RESULTS) $(MUTANT_RESULTS)
 	@status=0; \
-	$(MAKE) --no-print-directory lint || status=1; \
-	$(MAKE) --no-print-directory test || status=1; \
-	$(MAKE) --no-print-directory elab || status=1; \
-	$(MAKE) --no-print-directory mutants || status=1; \
+	echo "LINT"; scripts/test_summary $(LINT_RESULTS) || status=1; \
+	echo "TEST"; scripts/test_summary $(TEST_RESULTS) || status=1; \
+	echo "ELAB"; scripts/test_summary $(ELAB_RESULTS) || status=1; \
+	echo "MUTANTS"; scripts/test_summary $(MUTANT_RESULTS) || status=1; \
 	exit $$status
 
 test: $(TEST_RESULTS)
@@ -146,39 +211,37 @@ test: $(TEST_RESULTS)
 test-long:
 	@$(MAKE) --no-print-directory test TESTS="$(LONG_NAMES)"
 
-# Lint and elab run CHECK_JOBS tops at a time, each into its own log, and
-# print the log of every top that fails.
-CHECK_JOBS ?= 4
+lint: $(LINT_RESULTS)
+	@scripts/test_summary $(LINT_RESULTS)
 
-lint:
-	@mkdir -p $(BUILD)/lint
-	@printf '%s\n' $(LINT_TOPS) | xargs -P $(CHECK_JOBS) -I {} bash -c \
-	  'log=$(BUILD)/lint/$$(echo {} | tr ":=" "__").log; \
-	   if scripts/lint_top $(RTL_LIST) $(LINT_WAIVERS) {} $(MACRO_MODELS) >$$log 2>&1; \
-	   then echo "lint {}: ok"; else echo "lint {}: FAILED"; cat $$log; exit 1; fi' \
-	  || { echo "lint failed"; exit 1; }
+elab: $(ELAB_RESULTS)
+	@scripts/test_summary $(ELAB_RESULTS)
 
-elab:
-	@mkdir -p $(BUILD)/elab
-	@printf '%s\n' $(ELAB_TOPS) | xargs -P $(CHECK_JOBS) -I {} bash -c \
-	  'log=$(BUILD)/elab/$$(echo {} | tr ":=" "__").out; \
-	   if scripts/elab_top $(RTL_LIST) $(BUILD)/elab {} $(MACRO_MODELS) >$$log 2>&1; \
-	   then echo "elab {}: ok"; else echo "elab {}: FAILED"; cat $$log; exit 1; fi' \
-	  || { echo "elab failed"; exit 1; }
-
-# Each drawn row is applied to a copy of the tree and run against its test.
-MUTANT_JOBS ?= 4
-mutants:
-	@MUTANT_JOBS=$(MUTANT_JOBS) VERILATOR_JOBS=$(VERILATOR_JOBS) $(PYTHON) scripts/mutants.py run
+mutants: $(MUTANT_RESULTS)
+	@scripts/test_summary $(MUTANT_RESULTS)
 
 # SymbiYosys proofs at small sizes, one line per proof
 formal:
 	@FORMAL_BUILD=$(BUILD)/formal scripts/formal
 
 clean:
-	rm -rf $(BUILD)/test $(BUILD)/elab $(BUILD)/mutants $(BUILD)/formal
+	rm -rf $(BUILD)/test $(BUILD)/lint $(BUILD)/elab $(BUILD)/mutants $(BUILD)/formal \
+	  $(BUILD)/ccache $(COVERAGE_BUILD)
 
 FORCE:
+
+# COVERAGE
+# Line and toggle coverage of the top testbench on a few top tests, in a
+# build of its own. Not part of ci.
+COVERAGE_BUILD := build/coverage
+COVERAGE_TESTS ?= top_random top_smoke top_kill_pipeline top_audit_ring top_reset_traffic \
+  top_rate_extremes top_commit_between top_event_edges top_query_exposure
+
+coverage:
+	@$(MAKE) --no-print-directory test BUILD=$(COVERAGE_BUILD) COVERAGE=1 \
+	  TESTS="$(COVERAGE_TESTS)" || true
+	@$(VERILATOR_COVERAGE) --write $(COVERAGE_BUILD)/coverage.dat $(COVERAGE_BUILD)/test/top_*/seed_*.dat
+	@$(PYTHON) scripts/coverage_summary $(COVERAGE_BUILD)/coverage.dat
 
 # SYNTHESIS AND PLACE AND ROUTE
 # Neither is part of ci. One block per run, for example make synth TOP=wptr_arith.

@@ -2,9 +2,10 @@
 """Draw, apply and run one-line RTL mutants (deliberate test bugs).
 
   mutants.py draw UNIT COUNT TEST   append COUNT rows for rtl/UNIT, half in control logic
-  mutants.py run [ID ...]            apply each row to a copy of the tree and run its test
+  mutants.py ids                     print the id of every row
+  mutants.py run ID RESULT           apply one row to a copy of the tree, run its tests
+                                     and write the verdict to RESULT
 """
-import concurrent.futures
 import csv
 import os
 import re
@@ -105,24 +106,22 @@ def draw(unit, count, test):
     write_table(rows)
 
 
-def run(ids):
-    rows = [row for row in read_table() if not ids or row["id"] in ids]
-    if not rows:
-        print("no mutants in the table")
-        return 1
-    jobs = int(os.environ.get("MUTANT_JOBS", "4"))
-    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        verdicts = list(pool.map(run_one, rows))
-    survivors = 0
-    for row, (verdict, counted) in zip(rows, verdicts):
-        survivors += counted
-        print(f"{row['id']} {row['unit']} {row['kind']} {row['file']}:{row['line']} {verdict}")
-    print(f"{len(rows) - survivors} passed, {survivors} failed")
-    return 1 if survivors else 0
+# A row is applied at its listed line, or else at the one line of the file
+# that holds its old text, so rows survive edits above them.
+def find_line(lines, row):
+    number = int(row["line"])
+    if 0 < number <= len(lines) and lines[number - 1].strip() == row["old"]:
+        return number - 1, None
+    found = [index for index, text in enumerate(lines) if text.strip() == row["old"]]
+    if not found:
+        return None, "ERROR old text not found"
+    if len(found) > 1:
+        lines_text = ", ".join(str(index + 1) for index in found)
+        return None, f"ERROR old text not unique (lines {lines_text})"
+    return found[0], None
 
 
-def run_one(row):
-    copy = os.path.join(ROOT, "build", "mutants", row["id"])
+def copy_tree(copy):
     shutil.rmtree(copy, ignore_errors=True)
     os.makedirs(copy)
     for item in ("rtl", "dv", "Makefile", "scripts"):
@@ -130,38 +129,71 @@ def run_one(row):
         if os.path.isdir(source):
             shutil.copytree(source, os.path.join(copy, item))
         else:
-            shutil.copy(source, copy)
+            shutil.copy2(source, copy)
+
+
+def run_one(row, copy):
+    copy_tree(copy)
     target = os.path.join(copy, row["file"])
+    if not os.path.isfile(target):
+        return "ERROR file not found", False, row["line"]
     with open(target) as handle:
         lines = handle.readlines()
-    number = int(row["line"])
-    if number > len(lines) or lines[number - 1].strip() != row["old"]:
-        return "ERROR line gone", 1
-    indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
-    lines[number - 1] = indent + row["new"] + "\n"
+    index, error = find_line(lines, row)
+    if error:
+        return error, False, row["line"]
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
     with open(target, "w") as handle:
         handle.writelines(lines)
-    result = subprocess.run(["make", "-C", copy, "test", f"TESTS={row['test']}", "SEEDS=1"],
-                            capture_output=True, text=True)
+
+    # The copy builds on its own, one test after another, outside the
+    # caller's job server.
+    environment = {key: value for key, value in os.environ.items()
+                   if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
+    result = subprocess.run(["make", "-C", copy, "-j", "1", "test", f"TESTS={row['test']}",
+                             "SEEDS=1", f"VERILATOR_JOBS={os.environ.get('VERILATOR_JOBS', '2')}"],
+                            capture_output=True, text=True, env=environment)
     log = result.stdout + result.stderr
     with open(os.path.join(copy, "mutant.log"), "w") as handle:
         handle.write(log)
+    line = str(index + 1)
     if "failed (build" in log:
-        return "ERROR build failed (no kill)", 1
+        return "ERROR build failed (no kill)", False, line
     if "failed (timeout" in log:
-        return "ERROR wall-clock time-out (no kill)", 1
+        return "ERROR wall-clock time-out (no kill)", False, line
+    if re.search(r"^\S+ seed \d+: failed \(", log, re.MULTILINE):
+        return "killed", True, line
     if result.returncode != 0:
-        return "killed", 0
+        return "ERROR run failed without a failing test (no kill)", False, line
     if row["waiver"]:
-        return f"survived, waived: {row['waiver']}", 0
-    return "SURVIVED", 1
+        return f"survived, waived: {row['waiver']}", True, line
+    return "SURVIVED", False, line
+
+
+def run(identifier, result_path):
+    rows = [row for row in read_table() if row["id"] == identifier]
+    if len(rows) != 1:
+        verdict, passed, line = f"ERROR {len(rows)} rows with this id", False, "?"
+        rows = [{"id": identifier, "unit": "?", "kind": "?", "file": "?"}]
+    else:
+        copy = os.path.join(os.path.dirname(os.path.abspath(result_path)), identifier)
+        verdict, passed, line = run_one(rows[0], copy)
+    row = rows[0]
+    text = f"{row['id']} {row['unit']} {row['kind']} {row['file']}:{line}: {verdict}"
+    with open(result_path, "w") as handle:
+        handle.write(("pass " if passed else "fail ") + text + "\n")
+    if not passed:
+        print(text)
 
 
 if __name__ == "__main__":
     if len(sys.argv) >= 5 and sys.argv[1] == "draw":
         draw(sys.argv[2], int(sys.argv[3]), sys.argv[4])
-    elif len(sys.argv) >= 2 and sys.argv[1] == "run":
-        sys.exit(run(sys.argv[2:]))
+    elif len(sys.argv) == 2 and sys.argv[1] == "ids":
+        print("\n".join(row["id"] for row in read_table()))
+    elif len(sys.argv) == 4 and sys.argv[1] == "run":
+        run(sys.argv[2], sys.argv[3])
     else:
         print(__doc__)
         sys.exit(2)
