@@ -47,7 +47,7 @@ Units
      - Vote selection, reason priority, kill, links, gate closed
    * - Egress
      - ``rtl/egress``
-     - Venue and response FIFOs, credits, record formatting
+     - Venue and response queues, credits, record formatting
    * - Shadow banks
      - ``rtl/bank``
      - AXI4 bulk-load slave, commit and drain
@@ -380,20 +380,22 @@ instances.
      - 1
      - Flops (1,584 bits)
      - Written at E, read for stage 22
-   * - Venue FIFOs
-     - ``wptr_egress``
-     - 8 x 32 x 403
+   * - Venue queues
+     - ``wptr_egress_queue``
+     - 256 x 379
      - 1R1W
      - 1
-     - fakeregfile_64x64, 1 x 7 = 7 each, 56
-     - Store of ``wptr_fifo``, behind two output registers
-   * - Response FIFOs
-     - ``wptr_egress``
-     - 8 x 8 x 272
+     - fakeregfile_128x64, 2 x 6 = 12
+     - One store for the eight venues, read in turn, behind two output
+       registers per port
+   * - Response queues
+     - ``wptr_egress_queue``
+     - 64 x 272
      - 1R1W
      - 1
-     - Flops (2,176 bits each)
-     - Store of ``wptr_fifo``
+     - fakeregfile_64x64, 1 x 5 = 5
+     - One store for the eight strategy ports, read in turn, behind two
+       output registers per port
    * - Audit record buffer
      - ``wptr_audit_writer``
      - 64 x 256
@@ -413,14 +415,15 @@ instances.
      -
      -
      -
-     - 27,924 fakeregfile_128x64, 752 fakeram7_2048x39, 68 fakeregfile_64x64,
-       26 fakeram7_256x256, so 28,770 macros
+     - 27,936 fakeregfile_128x64, 752 fakeram7_2048x39, 17 fakeregfile_64x64,
+       26 fakeram7_256x256, so 28,731 macros
      - fakeregfile_32x46 and fakeram7_128x64 are not used
 
 These counts agree with the macro instances of ``wptr_top`` as Yosys
 elaborates it. A 1R1W wrapper on macros delays each write by a cycle and
 returns the pending word when a read hits it, so it adds two registers of
-the RAM width. Arrays whose every entry is compared or read in the same cycle
+the RAM width. Users that never read the word being written set
+``DELAYED_WRITE`` to 0 and save them, as the egress queues do. Arrays whose every entry is compared or read in the same cycle
 stay in flops and are not RAMs: the young-order window, the track and history
 lines of ``wptr_order``, and the 24 young-order notionals (166 bits each,
 3,984 bits) of ``wptr_position_headroom``.

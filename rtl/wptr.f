@@ -12,6 +12,7 @@ rtl/ingress/wptr_arbiter.sv
 rtl/ingress/wptr_sequencer.sv
 rtl/egress/wptr_egress_credit.sv
 rtl/egress/wptr_egress_stream.sv
+rtl/egress/wptr_egress_queue.sv
 rtl/egress/wptr_egress.sv
 rtl/audit/wptr_audit_claim.sv
 rtl/audit/wptr_audit_writer.sv

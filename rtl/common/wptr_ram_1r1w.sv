@@ -3,6 +3,7 @@ module wptr_ram_1r1w #(
     parameter int unsigned DEPTH = 64,
     parameter int unsigned WIDTH = 32,
     parameter int unsigned READ_LATENCY = 1,
+    parameter bit DELAYED_WRITE = 1'b1,
     localparam int unsigned ADDRESS_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic                 clk,
@@ -104,26 +105,41 @@ module wptr_ram_1r1w #(
     localparam int unsigned BANK_W = (ROWS > 1) ? $clog2(ROWS) : 1;
     localparam int unsigned WIDE_ADDRESS_W = BANK_W + TILE_ADDRESS_W;
 
-    typedef struct packed {
-      logic                 valid;
-      logic [ADDRESS_W-1:0] address;
-      logic [WIDTH-1:0]     data;
-    } pending_write_t;
+    // WRITE PATH
+    logic macro_write_enable;
+    logic [ADDRESS_W-1:0] macro_write_address;
+    logic [WIDTH-1:0] macro_write_data;
 
-    // DELAYED WRITE
-    // Writes reach the macros one cycle late so that the pending register can
-    // supply old data when a read hits the word being written, because the
-    // macro returns an unknown value for a same-word read and write. The
-    // register has no reset, so power-up may write one random word, which
-    // only touches contents that are undefined anyway.
-    pending_write_t pending_q;
+    if (DELAYED_WRITE) begin : g_delayed_write
+      typedef struct packed {
+        logic                 valid;
+        logic [ADDRESS_W-1:0] address;
+        logic [WIDTH-1:0]     data;
+      } pending_write_t;
 
-    always_ff @(posedge clk) begin
-      pending_q.valid <= write_enable;
-      if (write_enable) begin
-        pending_q.address <= write_address;
-        pending_q.data <= write_data;
+      // Writes reach the macros one cycle late so that the pending register
+      // can supply old data when a read hits the word being written, because
+      // the macro returns an unknown value for a same-word read and write.
+      // The register has no reset, so power-up may write one random word,
+      // which only touches contents that are undefined anyway.
+      pending_write_t pending_q;
+
+      always_ff @(posedge clk) begin
+        pending_q.valid <= write_enable;
+        if (write_enable) begin
+          pending_q.address <= write_address;
+          pending_q.data <= write_data;
+        end
       end
+
+      assign macro_write_enable  = pending_q.valid;
+      assign macro_write_address = pending_q.address;
+      assign macro_write_data    = pending_q.data;
+    end else begin : g_direct_write
+      // The caller must never read the word written on the same edge
+      assign macro_write_enable  = write_enable;
+      assign macro_write_address = write_address;
+      assign macro_write_data    = write_data;
     end
 
     // ADDRESS SPLIT
@@ -140,8 +156,8 @@ module wptr_ram_1r1w #(
       write_address_wide = '0;
       write_data_padded = '0;
       read_address_wide[ADDRESS_W-1:0] = read_address;
-      write_address_wide[ADDRESS_W-1:0] = pending_q.address;
-      write_data_padded[WIDTH-1:0] = pending_q.data;
+      write_address_wide[ADDRESS_W-1:0] = macro_write_address;
+      write_data_padded[WIDTH-1:0] = macro_write_data;
     end
 
     assign read_tile_address = read_address_wide[TILE_ADDRESS_W-1:0];
@@ -157,7 +173,7 @@ module wptr_ram_1r1w #(
       logic row_write_enable;
 
       assign row_read_enable  = read_enable && read_bank == BANK_W'(row);
-      assign row_write_enable = pending_q.valid && write_bank == BANK_W'(row);
+      assign row_write_enable = macro_write_enable && write_bank == BANK_W'(row);
 
       for (genvar column = 0; column < COLUMNS; column++) begin : g_column
         if (MAP == MAP_RF_128X64) begin : g_rf_128x64
@@ -202,22 +218,33 @@ module wptr_ram_1r1w #(
 
     // BANK SELECT AND BYPASS
     logic [BANK_W-1:0] read_bank_s1;
-    logic bypass_hit_s1;
-    logic [WIDTH-1:0] bypass_data_s1;
     logic [PADDED_WIDTH-1:0] bank_read_data;
 
     always_ff @(posedge clk) begin
       if (read_enable) begin
-        read_bank_s1  <= read_bank;
-        bypass_hit_s1 <= pending_q.valid && pending_q.address == read_address;
-      end
-      if (read_enable && pending_q.valid) begin
-        bypass_data_s1 <= pending_q.data;
+        read_bank_s1 <= read_bank;
       end
     end
 
     assign bank_read_data = row_read_data[read_bank_s1];
-    assign read_data_s1   = bypass_hit_s1 ? bypass_data_s1 : bank_read_data[WIDTH-1:0];
+
+    if (DELAYED_WRITE) begin : g_bypass
+      logic bypass_hit_s1;
+      logic [WIDTH-1:0] bypass_data_s1;
+
+      always_ff @(posedge clk) begin
+        if (read_enable) begin
+          bypass_hit_s1 <= macro_write_enable && macro_write_address == read_address;
+        end
+        if (read_enable && macro_write_enable) begin
+          bypass_data_s1 <= macro_write_data;
+        end
+      end
+
+      assign read_data_s1 = bypass_hit_s1 ? bypass_data_s1 : bank_read_data[WIDTH-1:0];
+    end else begin : g_no_bypass
+      assign read_data_s1 = bank_read_data[WIDTH-1:0];
+    end
 
     if (PADDED_WIDTH > WIDTH) begin : g_padding
       logic unused_read_padding;

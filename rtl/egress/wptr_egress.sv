@@ -34,20 +34,27 @@ module wptr_egress
   localparam int unsigned BEAT_INDEX_W = $clog2(BEATS_PER_RECORD);
   localparam int unsigned SLOT_OWED_W = $clog2(RESPONSE_RECORDS + 3);
 
-  // Only the fields that vary are queued. The constant ones are added at the port.
+  localparam int unsigned VENUE_TYPE_LOW_W = 2;
+  localparam logic [7:0] VENUE_TYPE_LOW_MASK = 8'((1 << VENUE_TYPE_LOW_W) - 1);
+  localparam logic [7:0] VENUE_TYPE_HIGH = 8'(TYPE_VENUE_NEW) & ~VENUE_TYPE_LOW_MASK;
+
+  // Only the fields that vary are queued. The port adds the constant ones,
+  // its own venue number and the high type bits, and the reserved handle bits
+  // are left out, to fit an entry in six macro columns (384 bits).
   typedef struct packed {
-    logic [7:0]  venue_type;
-    side_e       side;
-    session_t    session;
-    venue_t      venue;
-    instrument_t instrument;
-    account_t    account;
-    handle_t     handle;
-    price_t      price;
-    quantity_t   quantity;
-    client_id_t  client_order_id;
-    sequence_t   sequence_number;
-    logic [63:0] tag;
+    logic [VENUE_TYPE_LOW_W-1:0] type_low;
+    side_e                       side;
+    session_t                    session;
+    instrument_t                 instrument;
+    account_t                    account;
+    epoch_t                      handle_epoch;
+    generation_t                 handle_generation;
+    slot_t                       handle_slot;
+    price_t                      price;
+    quantity_t                   quantity;
+    client_id_t                  client_order_id;
+    sequence_t                   sequence_number;
+    logic [63:0]                 tag;
   } venue_entry_t;
 
   typedef struct packed {
@@ -62,16 +69,24 @@ module wptr_egress
   localparam int unsigned VENUE_ENTRY_W = $bits(venue_entry_t);
   localparam int unsigned RESPONSE_ENTRY_W = $bits(response_entry_t);
 
-  function automatic logic [RECORD_W-1:0] venue_record(venue_entry_t entry);
+  // ELABORATION CHECKS
+  if ((8'(TYPE_VENUE_CANCEL) & ~VENUE_TYPE_LOW_MASK) != VENUE_TYPE_HIGH ||
+      (8'(TYPE_VENUE_REPLACE) & ~VENUE_TYPE_LOW_MASK) != VENUE_TYPE_HIGH) begin : g_bad_types
+    $error("wptr_egress: venue record types differ above the queued bits");
+  end
+
+  function automatic logic [RECORD_W-1:0] venue_record(venue_entry_t entry, venue_t venue);
     venue_record_t record;
     record = '0;
-    record.header.record_type = entry.venue_type;
+    record.header.record_type = VENUE_TYPE_HIGH | 8'(entry.type_low);
     record.header.side = entry.side;
     record.header.session = entry.session;
-    record.header.venue = entry.venue;
+    record.header.venue = venue;
     record.header.instrument = entry.instrument;
     record.header.account = entry.account;
-    record.handle = entry.handle;
+    record.handle.epoch = entry.handle_epoch;
+    record.handle.generation = entry.handle_generation;
+    record.handle.slot = entry.handle_slot;
     record.price = entry.price;
     record.quantity.quantity = entry.quantity;
     record.client_order_id = entry.client_order_id;
@@ -123,6 +138,7 @@ module wptr_egress
   logic strategy_s22;
   logic venue_push_s22;
   logic response_push_s22;
+  venue_t venue_s22;
   venue_entry_t venue_entry_s22;
   response_entry_t response_entry_s22;
 
@@ -137,20 +153,22 @@ module wptr_egress
 
   // Cancels, replaces and steps carry the fields of the order they name
   always_comb begin
-    venue_entry_s22.venue_type = decided_s22.venue_type;
-    venue_entry_s22.handle = decided_s22.handle;
+    venue_entry_s22.type_low = decided_s22.venue_type[VENUE_TYPE_LOW_W-1:0];
+    venue_entry_s22.handle_epoch = decided_s22.handle.epoch;
+    venue_entry_s22.handle_generation = decided_s22.handle.generation;
+    venue_entry_s22.handle_slot = decided_s22.handle.slot;
     venue_entry_s22.sequence_number = txn_s22.sequence_number;
     if (venue_new_s22) begin
+      venue_s22 = txn_s22.venue;
       venue_entry_s22.side = txn_s22.side;
       venue_entry_s22.session = txn_s22.session;
-      venue_entry_s22.venue = txn_s22.venue;
       venue_entry_s22.instrument = txn_s22.instrument;
       venue_entry_s22.account = txn_s22.account;
       venue_entry_s22.client_order_id = txn_s22.client_order_id;
     end else begin
+      venue_s22 = decided_s22.order_venue;
       venue_entry_s22.side = decided_s22.order_side;
       venue_entry_s22.session = decided_s22.order_session;
-      venue_entry_s22.venue = decided_s22.order_venue;
       venue_entry_s22.instrument = decided_s22.order_instrument;
       venue_entry_s22.account = decided_s22.order_account;
       venue_entry_s22.client_order_id = decided_s22.order_client_id;
@@ -173,6 +191,7 @@ module wptr_egress
   logic venue_push_s23;
   logic response_push_s23;
   venue_entry_t venue_entry_s23;
+  venue_t venue_port_s23;
   response_entry_t response_entry_s23;
   session_t response_port_s23;
 
@@ -189,6 +208,7 @@ module wptr_egress
   always_ff @(posedge clk) begin
     if (venue_push_s22) begin
       venue_entry_s23 <= venue_entry_s22;
+      venue_port_s23  <= venue_s22;
     end
     if (response_push_s22) begin
       response_entry_s23 <= response_entry_s22;
@@ -197,77 +217,99 @@ module wptr_egress
   end
 
   // VENUE PORTS
-  logic [VENUE_PORTS-1:0] venue_push;
+  logic [VENUE_PORTS-1:0] venue_head_valid;
+  venue_entry_t [VENUE_PORTS-1:0] venue_head_entry;
   // verilator lint_off UNUSEDSIGNAL
+  logic [VENUE_PORTS-1:0] venue_push;  // checker
   logic [VENUE_PORTS-1:0] venue_push_ready;  // checker
   logic [VENUE_PORTS-1:0][VENUE_COUNT_W-1:0] venue_count;  // checker
   // verilator lint_on UNUSEDSIGNAL
 
+  wptr_egress_queue #(
+      .PORTS  (VENUE_PORTS),
+      .DEPTH  (EGRESS_RECORDS),
+      .ENTRY_W(VENUE_ENTRY_W)
+  ) u_venue_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push_valid(venue_push_s23),
+      .push_port(venue_port_s23),
+      .push_entry(venue_entry_s23),
+      .push_ready(venue_push_ready),
+      .pop(venue_record_done),
+      .head_valid(venue_head_valid),
+      .head_entry(venue_head_entry),
+      .count(venue_count)
+  );
+
   for (genvar venue = 0; venue < VENUE_PORTS; venue++) begin : g_venue
-    venue_entry_t head_entry;
     logic [BEAT_INDEX_W-1:0] head_beat;
     logic [RECORD_W-1:0] head_record;
 
-    assign venue_push[venue] = venue_push_s23 && venue_entry_s23.venue == venue_t'(venue);
+    assign venue_push[venue] = venue_push_s23 && venue_port_s23 == venue_t'(venue);
 
-    wptr_egress_stream #(
-        .ENTRY_W(VENUE_ENTRY_W),
-        .DEPTH  (EGRESS_RECORDS)
-    ) u_stream (
+    wptr_egress_stream u_stream (
         .clk(clk),
         .rst_n(rst_n),
         .hold(init_active),
-        .push_valid(venue_push[venue]),
-        .push_ready(venue_push_ready[venue]),
-        .push_entry(venue_entry_s23),
-        .head_entry(head_entry),
+        .head_valid(venue_head_valid[venue]),
         .head_beat(head_beat),
-        .count(venue_count[venue]),
         .tvalid(m_venue_tvalid[venue]),
         .tready(m_venue_tready[venue]),
         .tlast(m_venue_tlast[venue]),
         .record_done(venue_record_done[venue])
     );
 
-    assign head_record = venue_record(head_entry);
+    assign head_record = venue_record(venue_head_entry[venue], venue_t'(venue));
     assign m_venue_tdata[venue] = head_record[head_beat*BEAT_W+:BEAT_W];
   end
 
   // RESPONSE PORTS
-  logic [STRATEGY_PORTS-1:0] response_push;
   logic [STRATEGY_PORTS-1:0] response_record_done;
+  logic [STRATEGY_PORTS-1:0] response_head_valid;
+  response_entry_t [STRATEGY_PORTS-1:0] response_head_entry;
   // verilator lint_off UNUSEDSIGNAL
+  logic [STRATEGY_PORTS-1:0] response_push;  // checker
   logic [STRATEGY_PORTS-1:0] response_push_ready;  // checker
   logic [STRATEGY_PORTS-1:0][RESPONSE_COUNT_W-1:0] response_count;
   // verilator lint_on UNUSEDSIGNAL
 
+  wptr_egress_queue #(
+      .PORTS  (STRATEGY_PORTS),
+      .DEPTH  (RESPONSE_RECORDS),
+      .ENTRY_W(RESPONSE_ENTRY_W)
+  ) u_response_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push_valid(response_push_s23),
+      .push_port(response_port_s23),
+      .push_entry(response_entry_s23),
+      .push_ready(response_push_ready),
+      .pop(response_record_done),
+      .head_valid(response_head_valid),
+      .head_entry(response_head_entry),
+      .count(response_count)
+  );
+
   for (genvar port = 0; port < STRATEGY_PORTS; port++) begin : g_response
-    response_entry_t head_entry;
     logic [BEAT_INDEX_W-1:0] head_beat;
     logic [RECORD_W-1:0] head_record;
 
     assign response_push[port] = response_push_s23 && response_port_s23 == session_t'(port);
 
-    wptr_egress_stream #(
-        .ENTRY_W(RESPONSE_ENTRY_W),
-        .DEPTH  (RESPONSE_RECORDS)
-    ) u_stream (
+    wptr_egress_stream u_stream (
         .clk(clk),
         .rst_n(rst_n),
         .hold(init_active),
-        .push_valid(response_push[port]),
-        .push_ready(response_push_ready[port]),
-        .push_entry(response_entry_s23),
-        .head_entry(head_entry),
+        .head_valid(response_head_valid[port]),
         .head_beat(head_beat),
-        .count(response_count[port]),
         .tvalid(m_response_tvalid[port]),
         .tready(m_response_tready[port]),
         .tlast(m_response_tlast[port]),
         .record_done(response_record_done[port])
     );
 
-    assign head_record = response_record(head_entry);
+    assign head_record = response_record(response_head_entry[port]);
     assign m_response_tdata[port] = head_record[head_beat*BEAT_W+:BEAT_W];
   end
 

@@ -177,6 +177,17 @@ module wptr_egress_checker
   assign record_venue_s22 = decision_egress_decided_s22.venue_type == TYPE_VENUE_NEW ?
       decision_egress_decided_s22.txn.venue : decision_egress_decided_s22.order_venue;
 
+  // The queue keeps only the low type bits and no reserved handle bits
+  assert property (@(posedge clk) disable iff (!rst_n)
+      venue_record_s22 |-> decision_egress_decided_s22.venue_type == TYPE_VENUE_NEW ||
+      decision_egress_decided_s22.venue_type == TYPE_VENUE_CANCEL ||
+      decision_egress_decided_s22.venue_type == TYPE_VENUE_REPLACE)
+  else $error("venue record of type %h", decision_egress_decided_s22.venue_type);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      venue_record_s22 |-> decision_egress_decided_s22.handle.reserved == '0)
+  else $error("venue record with reserved handle bits %h", decision_egress_decided_s22.handle);
+
   assert property (@(posedge clk) disable iff (!rst_n)
       decision_egress_accept_s22 |-> decision_egress_decided_s22.txn.valid &&
       decision_egress_decided_s22.accept)

@@ -4,6 +4,7 @@ rtl/ingress/wptr_init_checker.sv
 rtl/ingress/wptr_ingress_port_checker.sv
 rtl/ingress/wptr_arbiter_checker.sv
 rtl/ingress/wptr_sequencer_checker.sv
+rtl/egress/wptr_egress_queue_checker.sv
 rtl/egress/wptr_egress_checker.sv
 rtl/audit/wptr_audit_checker.sv
 rtl/instrument/wptr_instrument_checker.sv

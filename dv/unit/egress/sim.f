@@ -3,6 +3,8 @@ rtl/common/wptr_pkg.sv
 -f rtl/common/common_sim.f
 rtl/egress/wptr_egress_credit.sv
 rtl/egress/wptr_egress_stream.sv
+rtl/egress/wptr_egress_queue.sv
 rtl/egress/wptr_egress.sv
+rtl/egress/wptr_egress_queue_checker.sv
 rtl/egress/wptr_egress_checker.sv
 dv/unit/egress/wptr_egress_tb.sv
