@@ -25,6 +25,8 @@ rtl/bank/wptr_bank_write.sv
 rtl/bank/wptr_bank_read.sv
 rtl/bank/wptr_bank.sv
 rtl/arith/wptr_arith_csa.sv
+rtl/arith/wptr_arith_csa_tree.sv
+rtl/arith/wptr_arith_booth.sv
 rtl/arith/wptr_arith_adder.sv
 rtl/arith/wptr_arith_compare.sv
 rtl/arith/wptr_arith_delay.sv

@@ -42,10 +42,12 @@ module wptr_arith
   end
 
   // verilator lint_off UNUSEDSIGNAL
-  logic unused_valid_x1;  // stage_valid carries the reset copy
+  logic        unused_valid_x1;  // stage_valid carries the reset copy
+  tick_table_t unused_tick_table_x1;  // the tick band is chosen at x0
   // verilator lint_on UNUSEDSIGNAL
 
   assign unused_valid_x1 = operands_x1.valid;
+  assign unused_tick_table_x1 = operands_x1.tick_table;
 
   // NOTIONALS
   notional_t notional_a_x10;
@@ -113,9 +115,10 @@ module wptr_arith
 
   wptr_arith_tick_band tick_band (
       .clk          (clk),
-      .stage_valid  (stage_valid[2:1]),
+      .stage_valid  (stage_valid[2:0]),
+      .price_x0     (decision_arith_operands_s7.a_price),
+      .tick_table_x0(decision_arith_operands_s7.tick_table),
       .price_x1     (operands_x1.a_price),
-      .tick_table_x1(operands_x1.tick_table),
       .missing_x3   (tick_missing_x3),
       .shift_x3     (tick_shift_x3),
       .inverse_x3   (tick_inverse_x3),

@@ -1,4 +1,4 @@
-// Two-stage registered carry-select adder for wide operands.
+// Two-stage adder for wide operands, chunk sums first and chunk carries one cycle later.
 module wptr_arith_adder #(
     parameter int unsigned WIDTH   = 64,
     parameter int unsigned CHUNK_W = 32
@@ -13,50 +13,56 @@ module wptr_arith_adder #(
 
   localparam int unsigned CHUNKS = (WIDTH + CHUNK_W - 1) / CHUNK_W;
 
-  logic              carry_in_held;
-  logic [CHUNKS-1:0] chunk_select;  // carry into each chunk
+  logic [CHUNKS-1:0] chunk_carry;  // carry into each chunk
   logic [ WIDTH-1:0] sum_next;
-
-  always_ff @(posedge clk) begin
-    if (stage_valid[0]) begin
-      carry_in_held <= carry_in;
-    end
-  end
-
-  assign chunk_select[0] = carry_in_held;
 
   for (genvar chunk = 0; chunk < CHUNKS; chunk++) begin : g_chunk
     localparam int unsigned LOW = chunk * CHUNK_W;
     localparam int unsigned SIZE = (WIDTH - LOW < CHUNK_W) ? WIDTH - LOW : CHUNK_W;
 
-    logic [SIZE-1:0] sum_zero_held;
-    logic [SIZE-1:0] sum_one_held;
+    logic [SIZE-1:0] sum_held;
+    logic [SIZE-1:0] carry_in_row;
+    logic [SIZE-1:0] increment;
 
-    // CHUNK SUMS, BOTH CARRY-INS
+    // CHUNK SUMS
+    // Only the lowest chunk sees the carry in, the others take their carry
+    // in the next cycle.
+    always_comb begin
+      carry_in_row = '0;
+      carry_in_row[0] = (chunk == 0) && carry_in;
+    end
+
+    if (chunk == 0) begin : g_lowest
+      assign chunk_carry[chunk] = 1'b0;
+    end
+
     if (chunk == CHUNKS - 1) begin : g_top
       always_ff @(posedge clk) begin
         if (stage_valid[0]) begin
-          sum_zero_held <= first[LOW+:SIZE] + second[LOW+:SIZE];
-          sum_one_held  <= first[LOW+:SIZE] + second[LOW+:SIZE] + 1;
+          sum_held <= first[LOW+:SIZE] + second[LOW+:SIZE] + carry_in_row;
         end
       end
     end else begin : g_lower
-      logic carry_zero_held;
-      logic carry_one_held;
+      logic carry_held;
 
       always_ff @(posedge clk) begin
         if (stage_valid[0]) begin
-          {carry_zero_held, sum_zero_held} <= {1'b0, first[LOW+:SIZE]} + {1'b0, second[LOW+:SIZE]};
-          {carry_one_held, sum_one_held} <= {1'b0, first[LOW+:SIZE]} +
-              {1'b0, second[LOW+:SIZE]} + 1;
+          {carry_held, sum_held} <= {1'b0, first[LOW+:SIZE]} + {1'b0, second[LOW+:SIZE]} +
+              {1'b0, carry_in_row};
         end
       end
 
-      assign chunk_select[chunk+1] = chunk_select[chunk] ? carry_one_held : carry_zero_held;
+      // CARRY CHAIN
+      assign chunk_carry[chunk+1] = carry_held || (chunk_carry[chunk] && (&sum_held));
     end
 
-    // CARRY SELECT
-    assign sum_next[LOW+:SIZE] = chunk_select[chunk] ? sum_one_held : sum_zero_held;
+    // CARRY INCREMENT
+    always_comb begin
+      increment = '0;
+      increment[0] = chunk_carry[chunk];
+    end
+
+    assign sum_next[LOW+:SIZE] = sum_held + increment;
   end
 
   always_ff @(posedge clk) begin

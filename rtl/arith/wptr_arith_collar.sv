@@ -14,13 +14,9 @@ module wptr_arith_collar
 
   localparam int unsigned DISTANCE_W = PRICE_W + 1;
   localparam int unsigned SCALED_W = 80;  // 10^4 x distance and bp x |reference| both fit
-  localparam int unsigned SLICE_W = 16;
-  localparam int unsigned PARTIAL_W = 2 * SLICE_W;
-  localparam int unsigned PRICE_SLICES = PRICE_W / SLICE_W;
 
   typedef logic [DISTANCE_W-1:0] distance_t;
   typedef logic [SCALED_W-1:0] scaled_t;
-  typedef logic [PARTIAL_W-1:0] partial_t;
 
   // BOTH DIFFERENCES AND |REFERENCE|
   // a - r and r - a are formed side by side, the sign of a - r then picks
@@ -100,65 +96,52 @@ module wptr_arith_collar
 
   assign distance_x3 = forward_x3[DISTANCE_W-1] ? backward_x3 : forward_x3;
 
-  // DISTANCE X 10^4
+  // DISTANCE X 10^4 AND |REFERENCE| X BP
   // 10^4 = 2^13 + 2^10 + 2^9 + 2^8 + 2^4
-  scaled_t distance_row_x3 [5];
-  scaled_t first_level_x3  [2];
-  scaled_t second_level_x3 [2];
-  scaled_t scaled_sum_x3;
-  scaled_t scaled_carry_x3;
-  scaled_t scaled_sum_x4;
-  scaled_t scaled_carry_x4;
-
-  assign distance_row_x3[0] = SCALED_W'(distance_x3) << 13;
-  assign distance_row_x3[1] = SCALED_W'(distance_x3) << 10;
-  assign distance_row_x3[2] = SCALED_W'(distance_x3) << 9;
-  assign distance_row_x3[3] = SCALED_W'(distance_x3) << 8;
-  assign distance_row_x3[4] = SCALED_W'(distance_x3) << 4;
-
-  wptr_arith_csa #(
-      .WIDTH(SCALED_W)
-  ) scale_first (
-      .first (distance_row_x3[0]),
-      .second(distance_row_x3[1]),
-      .third (distance_row_x3[2]),
-      .sum   (first_level_x3[0]),
-      .carry (first_level_x3[1])
-  );
-
-  wptr_arith_csa #(
-      .WIDTH(SCALED_W)
-  ) scale_second (
-      .first (first_level_x3[0]),
-      .second(first_level_x3[1]),
-      .third (distance_row_x3[3]),
-      .sum   (second_level_x3[0]),
-      .carry (second_level_x3[1])
-  );
-
-  wptr_arith_csa #(
-      .WIDTH(SCALED_W)
-  ) scale_third (
-      .first (second_level_x3[0]),
-      .second(second_level_x3[1]),
-      .third (distance_row_x3[4]),
-      .sum   (scaled_sum_x3),
-      .carry (scaled_carry_x3)
-  );
-
-  // |REFERENCE| X BP PARTIAL PRODUCTS
-  partial_t reference_partial_x4[PRICE_SLICES];
+  distance_t                   distance_x4;
+  logic      [    PRICE_W-1:0] reference_magnitude_x4;
+  logic      [COLLAR_BP_W-1:0] collar_bp_x4;
 
   always_ff @(posedge clk) begin
     if (stage_valid[3]) begin
-      scaled_sum_x4   <= scaled_sum_x3;
-      scaled_carry_x4 <= scaled_carry_x3;
-      for (int slice = 0; slice < PRICE_SLICES; slice++) begin
-        reference_partial_x4[slice] <=
-            PARTIAL_W'(reference_magnitude_x3[slice*SLICE_W+:SLICE_W]) * PARTIAL_W'(collar_bp_x3);
-      end
+      distance_x4            <= distance_x3;
+      reference_magnitude_x4 <= reference_magnitude_x3;
+      collar_bp_x4           <= collar_bp_x3;
     end
   end
+
+  scaled_t distance_row_x4  [5];
+  scaled_t scaled_sum_x4;
+  scaled_t scaled_carry_x4;
+  scaled_t allowed_sum_x4;
+  scaled_t allowed_carry_x4;
+
+  assign distance_row_x4[0] = SCALED_W'(distance_x4) << 13;
+  assign distance_row_x4[1] = SCALED_W'(distance_x4) << 10;
+  assign distance_row_x4[2] = SCALED_W'(distance_x4) << 9;
+  assign distance_row_x4[3] = SCALED_W'(distance_x4) << 8;
+  assign distance_row_x4[4] = SCALED_W'(distance_x4) << 4;
+
+  wptr_arith_csa_tree #(
+      .ROWS (5),
+      .WIDTH(SCALED_W)
+  ) scale_tree (
+      .rows (distance_row_x4),
+      .sum  (scaled_sum_x4),
+      .carry(scaled_carry_x4)
+  );
+
+  wptr_arith_booth #(
+      .MULTIPLICAND_W(PRICE_W),
+      .MULTIPLIER_W  (COLLAR_BP_W),
+      .WIDTH         (SCALED_W)
+  ) allowed_tree (
+      .multiplicand(reference_magnitude_x4),
+      .multiplier  (collar_bp_x4),
+      .addend      ('0),
+      .sum         (allowed_sum_x4),
+      .carry       (allowed_carry_x4)
+  );
 
   // MINIMUM WIDTH
   logic wide_x4;
@@ -186,13 +169,8 @@ module wptr_arith_collar
   );
 
   // BOTH SIDES RESOLVED
-  scaled_t reference_even_x4;
-  scaled_t reference_odd_x4;
   scaled_t scaled_x6;
   scaled_t allowed_x6;
-
-  assign reference_even_x4 = SCALED_W'({reference_partial_x4[2], reference_partial_x4[0]});
-  assign reference_odd_x4  = {reference_partial_x4[3], reference_partial_x4[1], 16'd0};
 
   wptr_arith_adder #(
       .WIDTH(SCALED_W)
@@ -210,8 +188,8 @@ module wptr_arith_collar
   ) allowed_adder (
       .clk        (clk),
       .stage_valid(stage_valid[5:4]),
-      .first      (reference_even_x4),
-      .second     (reference_odd_x4),
+      .first      (allowed_sum_x4),
+      .second     (allowed_carry_x4),
       .carry_in   (1'b0),
       .sum        (allowed_x6)
   );

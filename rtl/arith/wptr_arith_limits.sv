@@ -100,17 +100,13 @@ module wptr_arith_limits
   );
 
   // LIMIT X 10^5
-  // 10^5 = 2^16 + 2^15 + 2^10 + 2^9 + 2^7 + 2^5, reduced 6 to 2 and then
-  // added so the scaled limit meets the notional at x10.
+  // 10^5 = 2^16 + 2^15 + 2^10 + 2^9 + 2^7 + 2^5. The limit waits in its
+  // narrow form, and the scaled limit meets the notional at x10.
   logic [LEVELS-1:0] over_limit_x11;
 
   for (genvar level = 0; level < LEVELS; level++) begin : g_level
-    limit_t        max_notional_x7;
-    scaled_limit_t row_x7          [6];
-    scaled_limit_t first_level_x7  [4];
-    scaled_limit_t second_level_x7 [2];
-    scaled_limit_t sum_x7;
-    scaled_limit_t carry_x7;
+    limit_t        max_notional_x8;
+    scaled_limit_t row_x8          [6];
     scaled_limit_t sum_x8;
     scaled_limit_t carry_x8;
     scaled_limit_t scaled_x10;
@@ -118,67 +114,29 @@ module wptr_arith_limits
     wptr_arith_delay #(
         .WIDTH      (LIMIT_W),
         .FIRST_STAGE(4),
-        .LAST_STAGE (7)
+        .LAST_STAGE (8)
     ) notional_limit_delay (
         .clk        (clk),
-        .stage_valid(stage_valid[6:4]),
+        .stage_valid(stage_valid[7:4]),
         .data_first (max_notional_x4[level]),
-        .data_last  (max_notional_x7)
+        .data_last  (max_notional_x8)
     );
 
-    assign row_x7[0] = LIMIT9_W'(max_notional_x7) << 16;
-    assign row_x7[1] = LIMIT9_W'(max_notional_x7) << 15;
-    assign row_x7[2] = LIMIT9_W'(max_notional_x7) << 10;
-    assign row_x7[3] = LIMIT9_W'(max_notional_x7) << 9;
-    assign row_x7[4] = LIMIT9_W'(max_notional_x7) << 7;
-    assign row_x7[5] = LIMIT9_W'(max_notional_x7) << 5;
+    assign row_x8[0] = LIMIT9_W'(max_notional_x8) << 16;
+    assign row_x8[1] = LIMIT9_W'(max_notional_x8) << 15;
+    assign row_x8[2] = LIMIT9_W'(max_notional_x8) << 10;
+    assign row_x8[3] = LIMIT9_W'(max_notional_x8) << 9;
+    assign row_x8[4] = LIMIT9_W'(max_notional_x8) << 7;
+    assign row_x8[5] = LIMIT9_W'(max_notional_x8) << 5;
 
-    wptr_arith_csa #(
+    wptr_arith_csa_tree #(
+        .ROWS (6),
         .WIDTH(LIMIT9_W)
-    ) reduce_low (
-        .first (row_x7[0]),
-        .second(row_x7[1]),
-        .third (row_x7[2]),
-        .sum   (first_level_x7[0]),
-        .carry (first_level_x7[1])
+    ) scale_tree (
+        .rows (row_x8),
+        .sum  (sum_x8),
+        .carry(carry_x8)
     );
-
-    wptr_arith_csa #(
-        .WIDTH(LIMIT9_W)
-    ) reduce_high (
-        .first (row_x7[3]),
-        .second(row_x7[4]),
-        .third (row_x7[5]),
-        .sum   (first_level_x7[2]),
-        .carry (first_level_x7[3])
-    );
-
-    wptr_arith_csa #(
-        .WIDTH(LIMIT9_W)
-    ) reduce_mixed (
-        .first (first_level_x7[0]),
-        .second(first_level_x7[1]),
-        .third (first_level_x7[2]),
-        .sum   (second_level_x7[0]),
-        .carry (second_level_x7[1])
-    );
-
-    wptr_arith_csa #(
-        .WIDTH(LIMIT9_W)
-    ) reduce_last (
-        .first (second_level_x7[0]),
-        .second(second_level_x7[1]),
-        .third (first_level_x7[3]),
-        .sum   (sum_x7),
-        .carry (carry_x7)
-    );
-
-    always_ff @(posedge clk) begin
-      if (stage_valid[7]) begin
-        sum_x8   <= sum_x7;
-        carry_x8 <= carry_x7;
-      end
-    end
 
     wptr_arith_adder #(
         .WIDTH(LIMIT9_W)

@@ -1,5 +1,7 @@
 rtl/common/wptr_pkg.sv
 rtl/arith/wptr_arith_csa.sv
+rtl/arith/wptr_arith_csa_tree.sv
+rtl/arith/wptr_arith_booth.sv
 rtl/arith/wptr_arith_adder.sv
 rtl/arith/wptr_arith_compare.sv
 rtl/arith/wptr_arith_delay.sv

@@ -26,8 +26,9 @@ module wptr_arith_tb;
   localparam int CASE_TICK_BAND = 9;
   localparam int CASE_CHECK_ORDER_LOW = 10;
   localparam int CASE_RESET = 11;
-  localparam int CASE_RANDOM = 12;
-  localparam int CASES = 13;
+  localparam int CASE_MULTIPLIER_CORNERS = 12;
+  localparam int CASE_RANDOM = 13;
+  localparam int CASES = 14;
 
   localparam int ARITH_CODES[7] = '{
       int'(REASON_LOT),
@@ -53,6 +54,7 @@ module wptr_arith_tb;
       CASE_TICK_BAND: return "tick_band_selection";
       CASE_CHECK_ORDER_LOW: return "check_order_low";
       CASE_RESET: return "reset_in_flight";
+      CASE_MULTIPLIER_CORNERS: return "multiplier_corner_operands";
       CASE_RANDOM: return "random_mixed";
       default: return "unknown";
     endcase
@@ -722,6 +724,64 @@ module wptr_arith_tb;
     end
   endfunction
 
+  // MULTIPLIER CORNERS
+  // Every product operand runs through zero, one, a power of two, all ones,
+  // the top bit alone and alternating bits. The alternating patterns make
+  // every Booth digit negative or positive at once.
+  localparam int CORNER_PATTERNS = 9;
+
+  function automatic logic [63:0] corner_word(int pattern, int bits);
+    logic [63:0] mask;
+    mask = (bits >= 64) ? WORD_ONES : (64'd1 << bits) - 64'd1;
+    case (pattern)
+      0: return '0;
+      1: return 64'd1;
+      2: return 64'd1 << $urandom_range(0, bits - 1);
+      3: return mask;
+      4: return 64'h5555_5555_5555_5555 & mask;
+      5: return 64'haaaa_aaaa_aaaa_aaaa & mask;
+      6: return 64'd1 << (bits - 1);
+      7: return mask ^ (64'd1 << $urandom_range(0, bits - 1));
+      default: return random_word() & mask;
+    endcase
+  endfunction
+
+  function automatic void plan_multiplier_corners();
+    stimulus_t stimulus;
+    int        rotated;
+    for (int price_pattern = 0; price_pattern < CORNER_PATTERNS; price_pattern++) begin
+      for (int quantity_pattern = 0; quantity_pattern < CORNER_PATTERNS; quantity_pattern++) begin
+        for (int m9_pattern = 0; m9_pattern < CORNER_PATTERNS; m9_pattern++) begin
+          rotated = (price_pattern + quantity_pattern + m9_pattern) % CORNER_PATTERNS;
+          stimulus = base_stimulus(CASE_MULTIPLIER_CORNERS);
+          stimulus.operands.a_price = price_t'(corner_word(price_pattern, PRICE_W));
+          stimulus.operands.a_quantity = quantity_t'(corner_word(quantity_pattern, QUANTITY_W));
+          stimulus.operands.m9 = m9_t'(corner_word(m9_pattern, M9_W));
+          stimulus.operands.b_price = -price_t'(corner_word(m9_pattern, PRICE_W));
+          stimulus.operands.b_quantity = quantity_t'(corner_word(price_pattern, QUANTITY_W));
+          stimulus.operands.b_m9 = m9_t'(corner_word(quantity_pattern, M9_W));
+
+          // divisibility and collar products on the same patterns
+          stimulus.operands.order_quantity = stimulus.operands.a_quantity;
+          stimulus.operands.lot_inverse = corner_word(m9_pattern, 64);
+          stimulus.operands.lot_bound = corner_word(rotated, 64);
+          stimulus.operands.lot_shift = 6'(corner_word(price_pattern, 6));
+          for (int band = 0; band < TICK_BANDS; band++) begin
+            stimulus.operands.tick_table[band] = '{
+                floor: PRICE_MIN,
+                tick_inverse: corner_word(quantity_pattern, 64),
+                tick_bound: corner_word(rotated, 64),
+                tick_shift: 6'(corner_word(m9_pattern, 6))
+            };
+          end
+          stimulus.operands.reference_price.price = price_t'(corner_word(rotated, PRICE_W));
+          stimulus.operands.collar_bp = COLLAR_BP_W'(corner_word(quantity_pattern, COLLAR_BP_W));
+          add(stimulus);
+        end
+      end
+    end
+  endfunction
+
   // RANDOM OPERANDS
   function automatic price_t random_price();
     case ($urandom_range(
@@ -1051,6 +1111,7 @@ module wptr_arith_tb;
     plan_tick_band();
     plan_check_order_low();
     plan_reset();
+    plan_multiplier_corners();
     for (int index = 0; index < RANDOM_TRANSACTIONS; index++) begin
       add(random_stimulus(CASE_RANDOM));
     end
