@@ -182,13 +182,18 @@ FORCE:
 
 # SYNTHESIS AND PLACE AND ROUTE
 # Neither is part of ci. One block per run, for example make synth TOP=wptr_arith.
+# SYN_PARAMS sets parameters of the top as NAME VALUE pairs, and a run with
+# parameters takes its own SYN_NAME so that it keeps its own work area.
 TOP ?= wptr_top
 SYN_JOBS ?= 4
-SYN_WORK = $(abspath $(BUILD)/syn/$(TOP))
+SYN_NAME ?= $(TOP)
+SYN_PARAMS ?=
+SYN_WORK = $(abspath $(BUILD)/syn/$(SYN_NAME))
 SYN_FLOW = TMPDIR=/tmp $(MAKE) --no-print-directory -C $(SYN_WORK) -f $(FLOW_HOME)/Makefile \
-  DESIGN_CONFIG=$(abspath syn/config.mk) TOP=$(TOP) WORK_HOME=$(SYN_WORK) NUM_CORES=$(SYN_JOBS)
+  DESIGN_CONFIG=$(abspath syn/config.mk) TOP=$(TOP) WORK_HOME=$(SYN_WORK) NUM_CORES=$(SYN_JOBS) \
+  VERILOG_TOP_PARAMS="$(SYN_PARAMS)"
 
-.PHONY: synth pnr
+.PHONY: synth synth-ports synth-units pnr
 
 synth:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
@@ -196,6 +201,19 @@ synth:
 	$(SYN_FLOW) synth
 	$(SYN_FLOW) run RUN_SCRIPT=$(abspath syn/timing.tcl) RUN_LOG_NAME_STEM=1_3_timing
 	@syn/summary $(SYN_WORK) $(TOP) base 1_synth
+
+# Slack through every port of a synthesized block, for chaining units.
+synth-ports:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	$(SYN_FLOW) run RUN_SCRIPT=$(abspath syn/ports.tcl) RUN_LOG_NAME_STEM=1_4_ports
+
+# Every unit of wptr_top on its own at its parameters in the gate, UNIT_JOBS
+# at a time, then the gate linked from the unit netlists and timed, and the
+# tables in $(BUILD)/syn/units.md. RUNS limits the synthesis to some runs.
+UNIT_JOBS ?= 1
+synth-units:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	@UNIT_JOBS=$(UNIT_JOBS) SYN_JOBS=$(SYN_JOBS) BUILD=$(BUILD) syn/units $(BUILD)/syn $(RUNS)
 
 # The reset is timed after placement, so this run synthesizes on its own.
 pnr:

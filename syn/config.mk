@@ -15,6 +15,11 @@ export SDC_FILE = $(SYN_ROOT)/syn/constraints.sdc
 # SYNTHESIS
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
+# Yosys collects a flop array read in full every cycle as one wide memory
+# padded to a power of two entries, so the young-order notionals of the
+# position unit (24 x 166 bits) show as 5,312 bits. The limit is raised to let
+# such arrays through, and the RAM wrappers keep every real table on macros.
+export SYNTH_MEMORY_MAX_BITS = 65536
 export ADDER_MAP_FILE =
 
 # MACROS
