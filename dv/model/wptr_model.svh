@@ -55,11 +55,22 @@ class wptr_model;
   logic [31:0] ring_dropped;
   bit fail_closed;
 
-  // MASS CANCEL WALK
-  logic [2:0] walk_session;
-  bit walk_account_filter;
-  logic [11:0] walk_account;
-  bit walk_disconnect;
+  // MASS CANCEL
+  // Each request keeps the orders it covered at its sequence point, keyed by
+  // request and slot, until busy is seen low after it.
+  localparam longint NOT_SETTLED = 64'h7FFF_FFFF_FFFF_FFFF;
+  mass_request_t mass_requests[$];
+  mass_end_check_t mass_end_checks[$];
+  mass_covered_t mass_covered[logic [48:0]];
+  bit mass_cancel_answers[longint];  // 1 when the write at that cycle answered OKAY
+  longint host_closed_raised[$];
+  int unsigned mass_request_next;
+  int unsigned mass_requests_raised;
+  int unsigned mass_requests_checked;
+  int unsigned mass_rejects_raising;
+  int unsigned mass_steps_accepted;
+  int unsigned mass_steps_ignored;
+  int unsigned mass_steps_repeated;  // a retry walk can step an order its first walk stepped
 
   // OUTSIDE EVENTS
   event_t pending_events[$];
@@ -132,10 +143,18 @@ class wptr_model;
     ring_low_water = '0;
     ring_dropped = '0;
     fail_closed = 1'b0;
-    walk_session = '0;
-    walk_account_filter = 1'b0;
-    walk_account = '0;
-    walk_disconnect = 1'b0;
+    mass_requests.delete();
+    mass_end_checks.delete();
+    mass_covered.delete();
+    mass_cancel_answers.delete();
+    host_closed_raised.delete();
+    mass_request_next = 0;
+    mass_requests_raised = 0;
+    mass_requests_checked = 0;
+    mass_rejects_raising = 0;
+    mass_steps_accepted = 0;
+    mass_steps_ignored = 0;
+    mass_steps_repeated = 0;
     pending_events.delete();
     event_order = 0;
     last_cycle = -(longint'(1) << 62);
@@ -236,6 +255,24 @@ class wptr_model;
     log_event(EVENT_MASS_CANCEL, cycle, 64'(data), '0, '0);
   endfunction
 
+  // The write's answer decides whether it raised a request
+  function void mass_cancel_answer(input longint cycle, input bit okay);
+    mass_cancel_answers[cycle] = okay;
+  endfunction
+
+  // Busy read low in read_cycle. Requests raised two or more cycles earlier
+  // have finished, and the done interrupt is set if one was raised after the
+  // last clear of IRQ_STATUS[2].
+  function void mass_cancel_idle(input longint read_cycle, input longint clear_cycle,
+                                 input bit irq_set);
+    mass_end_check_t check;
+    check.read_cycle = read_cycle;
+    check.clear_cycle = clear_cycle;
+    check.irq_set = irq_set;
+    check.host_only = 1'b0;
+    push_end_check(check);
+  endfunction
+
   function void apply_events(input longint cycle);
     while (pending_events.size() > 0 && pending_events[0].effective <= cycle) begin
       event_t item = pending_events.pop_front();
@@ -263,14 +300,17 @@ class wptr_model;
       EVENT_STRATEGY_LINK: begin
         logic [7:0] dropped = strategy_link & ~item.arg0[7:0];
         for (int p = 0; p < PORTS; p++) begin
-          if (dropped[p]) begin
-            walk_session = 3'(p);
-            walk_account_filter = 1'b0;
-            walk_disconnect = 1'b1;
-          end
+          if (dropped[p]) raise_request(1'b1, 3'(p), 1'b0, '0, item.cycle);
         end
         strategy_link = item.arg0[7:0];
       end
+      EVENT_REJECT_RAISE: begin
+        if (!strategy_link[item.arg0[2:0]]) begin
+          mass_rejects_raising++;
+          raise_request(1'b1, item.arg0[2:0], 1'b0, '0, item.cycle);
+        end
+      end
+      EVENT_MASS_CANCEL: host_command(item.cycle, item.arg0[31:0]);
       EVENT_VENUE_LINK: venue_link = item.arg0[7:0];
       EVENT_CONTROL: gate_open = item.arg0[0];
       EVENT_DEPARTURE: begin
@@ -287,12 +327,7 @@ class wptr_model;
       EVENT_SESSION_BURST: session_burst[item.arg0[2:0]] = item.arg1[15:0];
       EVENT_RING_SIZE: ring_size_log2 = ring_size_clamp(item.arg0[4:0]);
       EVENT_RING_LOW_WATER: ring_low_water = item.arg0[31:0];
-      default: begin
-        walk_session = item.arg0[2:0];
-        walk_account_filter = item.arg0[8];
-        walk_account = item.arg0[27:16];
-        walk_disconnect = 1'b0;
-      end
+      default: ;
     endcase
   endfunction
 
@@ -372,6 +407,7 @@ class wptr_model;
   function void end_order(input int unsigned slot);
     order_t order = orders[slot];
     logic [27:0] key = {order.account, order.instrument};
+    settle_covered(slot, last_cycle);
     open_quantity_sub(key, order.side, reserved_quantity(order));
     levels_sub(order.account, order.group, order.firm, reserved_notional(order));
     void'(index_store.remove(
@@ -736,6 +772,7 @@ class wptr_model;
     if (result.outcome != REASON_ACCEPTED) return;
 
     orders[slot].cancel_pending = 1'b1;
+    settle_covered(slot, longint'(txn.cycle));
     credit_take(header.venue);
     result.venue_valid = 1'b1;
     result.venue = header.venue;
@@ -912,34 +949,245 @@ class wptr_model;
         orders[slot].extra_notional = '0;
       end
       TYPE_CANCELED, TYPE_REJECTED: end_order(slot);
-      TYPE_CANCEL_REJECT: orders[slot].cancel_pending = 1'b0;
+      TYPE_CANCEL_REJECT: begin
+        orders[slot].cancel_pending = 1'b0;
+        log_event(EVENT_REJECT_RAISE, longint'(txn.cycle) + 22, 64'(order.session), '0, '0);
+      end
       default: ;
     endcase
     release_position_if_empty(position_key);
   endfunction
 
+  // MASS-CANCEL REQUESTS
+  function logic [48:0] covered_key(input int unsigned id, input int unsigned slot);
+    return {32'(id), 17'(slot)};
+  endfunction
+
+  function bit disconnect_allowed(input bit bank, input logic [11:0] account);
+    return config_banks.accounts[bank][account].cancel_on_disconnect;
+  endfunction
+
+  // Applied at the request's sequence point, so the scan sees exactly the
+  // orders left live by the transactions before it
+  function void raise_request(input bit disconnect, input logic [2:0] session,
+                              input bit account_filter, input logic [11:0] account,
+                              input longint cycle);
+    mass_request_t request;
+    request.id = mass_request_next++;
+    request.disconnect = disconnect;
+    request.session = session;
+    request.account_filter = account_filter;
+    request.account = account;
+    request.raised_cycle = cycle;
+    request.point_sequence = next_sequence - 64'd1;
+    request.active_bank = active_bank;
+    request.covered = 0;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      mass_covered_t entry;
+      if (!orders[slot].live || orders[slot].session != session) continue;
+      if (account_filter && orders[slot].account != account) continue;
+      entry.generation = generations[slot];
+      entry.account = orders[slot].account;
+      entry.required = !disconnect || disconnect_allowed(active_bank, orders[slot].account);
+      entry.steps = '0;
+      entry.settled = orders[slot].cancel_pending ? -64'sd1 : NOT_SETTLED;
+      mass_covered[covered_key(request.id, slot)] = entry;
+      request.covered++;
+    end
+    mass_requests.push_back(request);
+    mass_requests_raised++;
+  endfunction
+
+  function void host_command(input longint cycle, input logic [31:0] data);
+    mass_end_check_t check;
+    bit okay;
+    if (!mass_cancel_answers.exists(cycle)) begin
+      error($sformatf("MASS_CANCEL write of cycle %0d has no recorded answer", cycle));
+      return;
+    end
+    okay = mass_cancel_answers[cycle];
+    mass_cancel_answers.delete(cycle);
+    if (!okay) return;
+    if (data[9] && !data[8]) begin
+      error($sformatf("MASS_CANCEL %08h of every session without an account was accepted", data));
+    end
+
+    // The previous host command has finished before a write is taken
+    check.read_cycle = cycle;
+    check.clear_cycle = cycle;
+    check.irq_set = 1'b1;
+    check.host_only = 1'b1;
+    push_end_check(check);
+
+    if (data[9]) begin
+      for (int p = 0; p < PORTS; p++) raise_request(1'b0, 3'(p), 1'b1, data[27:16], cycle);
+    end else begin
+      raise_request(1'b0, data[2:0], data[8], data[27:16], cycle);
+    end
+  endfunction
+
+  function void push_end_check(input mass_end_check_t check);
+    int position = mass_end_checks.size();
+    while (position > 0 && mass_end_checks[position-1].read_cycle > check.read_cycle) position--;
+    mass_end_checks.insert(position, check);
+  endfunction
+
+  // A cancel, step or end of the order settles it for every request
+  function void settle_covered(input int unsigned slot, input longint cycle);
+    foreach (mass_requests[i]) begin
+      logic [48:0] key = covered_key(mass_requests[i].id, slot);
+      if (!mass_covered.exists(key)) continue;
+      if (mass_covered[key].generation != generations[slot]) continue;
+      if (mass_covered[key].settled == NOT_SETTLED) mass_covered[key].settled = cycle;
+    end
+  endfunction
+
+  function string request_name(input mass_request_t request);
+    if (request.disconnect) return $sformatf("disconnect of session %0d", request.session);
+    if (request.account_filter) begin
+      return $sformatf("MASS_CANCEL of session %0d account %0d", request.session, request.account);
+    end
+    return $sformatf("MASS_CANCEL of session %0d", request.session);
+  endfunction
+
+  // End-of-request property of a request that finished before read_cycle
+  function void verify_request(input mass_request_t request, input longint read_cycle);
+    logic [48:0] key = covered_key(request.id, 0);
+    int unsigned missed = 0;
+    bit more = mass_covered.exists(key) != 0 || mass_covered.next(key) != 0;
+    while (more && key[48:17] == 32'(request.id)) begin
+      mass_covered_t entry = mass_covered[key];
+      bit required = entry.required && (!request.disconnect || disconnect_allowed(
+          active_bank, entry.account
+      ));
+      if (required && entry.settled >= read_cycle) begin
+        missed++;
+        if (missed <= 4) begin
+          error($sformatf(
+                "%s (cycle %0d, seq %0d) finished before cycle %0d, slot %0d generation %0d was left live and not cancelled",
+                request_name(
+                    request
+                ),
+                request.raised_cycle,
+                request.point_sequence,
+                read_cycle,
+                key[16:0],
+                entry.generation
+                ));
+        end
+      end
+      more = mass_covered.next(key) != 0;
+    end
+    if (missed > 4)
+      error($sformatf("%s: %0d covered orders missed", request_name(request), missed));
+    mass_requests_checked++;
+  endfunction
+
+  function void close_request(input int index);
+    logic [48:0] key = covered_key(mass_requests[index].id, 0);
+    logic [48:0] found[$];
+    bit more = mass_covered.exists(key) != 0 || mass_covered.next(key) != 0;
+    while (more && key[48:17] == 32'(mass_requests[index].id)) begin
+      found.push_back(key);
+      more = mass_covered.next(key) != 0;
+    end
+    foreach (found[i]) mass_covered.delete(found[i]);
+    mass_requests.delete(index);
+  endfunction
+
+  function void run_end_check(input mass_end_check_t check);
+    bit raised_since_clear = 1'b0;
+    int index = 0;
+    while (index < mass_requests.size()) begin
+      mass_request_t request = mass_requests[index];
+      bit due = check.host_only ? !request.disconnect && request.raised_cycle < check.read_cycle :
+          request.raised_cycle + 2 <= check.read_cycle;
+      if (!due) begin
+        index++;
+        continue;
+      end
+      if (request.raised_cycle > check.clear_cycle) raised_since_clear = 1'b1;
+      verify_request(request, check.read_cycle);
+      if (check.host_only) host_closed_raised.push_back(request.raised_cycle);
+      close_request(index);
+    end
+    if (check.host_only) return;
+    while (host_closed_raised.size() > 0 && host_closed_raised[0] + 2 <= check.read_cycle) begin
+      if (host_closed_raised[0] > check.clear_cycle) raised_since_clear = 1'b1;
+      void'(host_closed_raised.pop_front());
+    end
+    if (raised_since_clear && !check.irq_set) begin
+      error($sformatf(
+            "busy low in cycle %0d after a request raised since cycle %0d, IRQ_STATUS[2] clear",
+            check.read_cycle,
+            check.clear_cycle
+            ));
+    end
+  endfunction
+
+  function void run_end_checks(input longint cycle);
+    while (mass_end_checks.size() > 0 && mass_end_checks[0].read_cycle <= cycle) begin
+      run_end_check(mass_end_checks.pop_front());
+    end
+  endfunction
+
   // MASS-CANCEL STEP
+  // The audit record names no session. A live order of the named generation
+  // belongs to the session of its walk in a working gate, so the step is
+  // decided on the order's own session, and a separate check finds the
+  // request that covered the order at its sequence point. A retry walk
+  // visits the orders of its venues again, also those its first walk
+  // stepped, so a request may step an order more than once.
   function void mass_cancel_step(input txn_t txn, inout result_t result);
     int unsigned slot = int'(txn.slot);
     order_t order = orders[slot];
+    bit session_walked = 1'b0;
+    int owner = -1;
+    bit refused_disconnect = 1'b0;
     result.slot = txn.slot;
     result.generation = txn.generation;
-    if (!order.live || txn.generation != generations[slot] || order.session != walk_session ||
-        order.cancel_pending) begin
-      result.outcome = OUTCOME_STEP_IGNORED;
-      return;
+
+    foreach (mass_requests[i]) begin
+      logic [48:0] key = covered_key(mass_requests[i].id, slot);
+      if (order.live && mass_requests[i].session == order.session) session_walked = 1'b1;
+      if (owner >= 0 || !mass_covered.exists(key)) continue;
+      if (mass_covered[key].generation != txn.generation) continue;
+      if (mass_requests[i].disconnect && !disconnect_allowed(
+              active_bank, mass_covered[key].account
+          )) begin
+        refused_disconnect = 1'b1;
+        continue;
+      end
+      owner = i;
+      if (mass_covered[key].steps != 0) mass_steps_repeated++;
+      mass_covered[key].steps = mass_covered[key].steps + 8'd1;
     end
-    if (walk_account_filter && order.account != walk_account) begin
-      error($sformatf("seq %0d: mass-cancel step outside the account filter", txn.sequence_number));
-    end
-    if (walk_disconnect && !config_banks.accounts[active_bank][order.account].cancel_on_disconnect) begin
+    if (owner < 0 && refused_disconnect) begin
       error($sformatf(
-            "seq %0d: disconnect step for an account without cancel-on-disconnect",
-            txn.sequence_number
+            "seq %0d: disconnect step of slot %0d for an account without cancel-on-disconnect in bank %0d",
+            txn.sequence_number,
+            slot,
+            active_bank
+            ));
+    end else if (owner < 0) begin
+      error($sformatf(
+            "seq %0d: step of slot %0d generation %0d, which no open request covers",
+            txn.sequence_number,
+            slot,
+            txn.generation
             ));
     end
+
+    if (!order.live || txn.generation != generations[slot] || !session_walked ||
+        order.cancel_pending) begin
+      result.outcome = OUTCOME_STEP_IGNORED;
+      mass_steps_ignored++;
+      return;
+    end
     result.outcome = OUTCOME_APPLIED;
+    mass_steps_accepted++;
     orders[slot].cancel_pending = 1'b1;
+    settle_covered(slot, longint'(txn.cycle));
     credit_take(order.venue);
     result.venue_valid = 1'b1;
     result.venue = order.venue;
@@ -981,6 +1229,7 @@ class wptr_model;
     next_sequence = txn.sequence_number + 64'd1;
     last_cycle = longint'(txn.cycle);
     apply_events(longint'(txn.cycle));
+    run_end_checks(longint'(txn.cycle));
 
     if (txn.source < SOURCE_REPORT_BASE) begin
       if (strategy_malformed(txn.record)) result.outcome = REASON_MALFORMED;
@@ -1027,6 +1276,9 @@ class wptr_model;
     wide_t firm_sum[int];
     int unsigned failures = 0;
     int unsigned counted = 0;
+    int unsigned errors_before = errors.size();
+    run_end_checks(NOT_SETTLED);
+    failures += errors.size() - errors_before;
     for (int slot = 0; slot < SLOTS; slot++) begin
       order_t order = orders[slot];
       logic [27:0] key = {order.account, order.instrument};
@@ -1098,17 +1350,25 @@ class wptr_model;
     return failures;
   endfunction
 
-  // Live orders a walk still has to cancel
+  // Covered orders of the latest request, or of the requests of the latest
+  // command, that are live and not cancel-pending
   function int unsigned walk_remaining();
     int unsigned count = 0;
-    for (int slot = 0; slot < SLOTS; slot++) begin
-      order_t order = orders[slot];
-      if (!order.live || order.session != walk_session || order.cancel_pending) continue;
-      if (walk_account_filter && order.account != walk_account) continue;
-      if (walk_disconnect && !config_banks.accounts[active_bank][order.account].cancel_on_disconnect) begin
-        continue;
+    longint latest;
+    if (mass_requests.size() == 0) return 0;
+    latest = mass_requests[$].raised_cycle;
+    foreach (mass_requests[i]) begin
+      logic [48:0] key = covered_key(mass_requests[i].id, 0);
+      bit more = mass_covered.exists(key) != 0 || mass_covered.next(key) != 0;
+      if (mass_requests[i].raised_cycle != latest) continue;
+      while (more && key[48:17] == 32'(mass_requests[i].id)) begin
+        int unsigned slot = int'(key[16:0]);
+        if (mass_covered[key].required && orders[slot].live && !orders[slot].cancel_pending &&
+            generations[slot] == mass_covered[key].generation) begin
+          count++;
+        end
+        more = mass_covered.next(key) != 0;
       end
-      count++;
     end
     return count;
   endfunction

@@ -55,7 +55,8 @@ package wptr_model_pkg;
     EVENT_SESSION_BURST,
     EVENT_RING_SIZE,
     EVENT_RING_LOW_WATER,
-    EVENT_MASS_CANCEL
+    EVENT_MASS_CANCEL,
+    EVENT_REJECT_RAISE
   } event_kind_e;
 
   typedef struct {
@@ -71,10 +72,42 @@ package wptr_model_pkg;
   // Sequence point offsets
   function automatic longint event_delay(input event_kind_e kind);
     case (kind)
-      EVENT_KILL, EVENT_STRATEGY_LINK, EVENT_VENUE_LINK, EVENT_CONTROL, EVENT_DEPARTURE: return -19;
+      EVENT_KILL, EVENT_STRATEGY_LINK, EVENT_VENUE_LINK, EVENT_CONTROL, EVENT_DEPARTURE,
+      EVENT_MASS_CANCEL, EVENT_REJECT_RAISE:
+      return -19;
       default: return 2;
     endcase
   endfunction
+
+  // MASS-CANCEL REQUESTS
+  typedef struct {
+    int unsigned id;
+    bit disconnect;
+    logic [2:0] session;
+    bit account_filter;
+    logic [11:0] account;
+    longint raised_cycle;  // cycle of the link fall, write or cancel reject
+    logic [63:0] point_sequence;  // first transaction the request does not cover
+    bit active_bank;
+    int unsigned covered;
+  } mass_request_t;
+
+  // An order a request covers
+  typedef struct packed {
+    logic [15:0] generation;
+    logic [11:0] account;
+    logic required;  // its end-of-request property is checked
+    logic [7:0] steps;  // steps of this request that named it
+    logic signed [63:0] settled;  // cycle of the cancel, step or end that settled it
+  } mass_covered_t;
+
+  // Busy seen low in read_cycle, or a host write accepted there (host_only)
+  typedef struct {
+    longint read_cycle;
+    longint clear_cycle;  // IRQ_STATUS[2] last cleared
+    bit irq_set;
+    bit host_only;
+  } mass_end_check_t;
 
   // TRANSACTION INPUT AND RESULT
   typedef struct {

@@ -1106,13 +1106,21 @@ task scenario_mass_cancel();
   new_order(second, REASON_ACCEPTED);
   other = order_of(3'd2, 3'd2, 16'd10, 12'd80, 1'b0, 64'd3, 64'd100, 40'd5);
   new_order(other, REASON_ACCEPTED);
-  model.mass_cancel_write(now - 2, 32'd1);
+  model.mass_cancel_answer(now + 19, 1'b1);
+  model.mass_cancel_write(now + 19, 32'd1);
   mass_cancel_step(first, 17'd0, 16'd0, OUTCOME_APPLIED);
   expect_value("walk to do", 256'(model.walk_remaining()), 256'd1);
   mass_cancel_step(first, 17'd0, 16'd0, OUTCOME_STEP_IGNORED);
   cancel(first, REASON_CANCEL_PENDING, 1'b1);
+
+  // A stale generation and another session's order are logged with 0x45,
+  // and the model reports both as steps no request covers
+  errors_expected = 1'b1;
   mass_cancel_step(second, 17'd1, 16'd1, OUTCOME_STEP_IGNORED);
   mass_cancel_step(other, 17'd2, 16'd0, OUTCOME_STEP_IGNORED);
+  expect_value("steps no request covers", 256'(model.errors.size()), 256'd2);
+  model.errors.delete();
+  errors_expected = 1'b0;
   mass_cancel_step(second, 17'd1, 16'd0, OUTCOME_APPLIED);
   expect_value("walk to do", 256'(model.walk_remaining()), 256'd0);
   report(first, TYPE_CANCELED, 40'd0, OUTCOME_APPLIED);
