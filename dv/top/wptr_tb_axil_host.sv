@@ -204,6 +204,33 @@ module wptr_tb_axil_host (
     end
   end
 
+  // QUERIES TAKEN
+  // A start while a query is busy is ignored. The specification bounds the
+  // busy time by no figure, so a query counts as running from its start
+  // until the host reads busy clear in QUERY_STATUS or STATUS, and a start
+  // in that time is taken as ignored.
+  bit query_running;
+  int unsigned queries_taken;  // since the last reset
+  logic [11:0] read_address;  // of the read in progress
+  longint read_accept_cycle;  // cycle of the latest AR handshake
+
+  always @(posedge clk) begin
+    if (arvalid && arready) begin
+      read_address <= araddr;
+      read_accept_cycle <= longint'(cycle_now);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      query_running = 1'b0;
+      queries_taken = 0;
+    end else if (rvalid && rready && rresp == 2'b00) begin
+      if (read_address == REG_QUERY_STATUS && !rdata[0]) query_running = 1'b0;
+      if (read_address == REG_STATUS && !rdata[STATUS_QUERY_BUSY]) query_running = 1'b0;
+    end
+  end
+
   // REGISTER EVENTS
   // An event belongs to the cycle in which AW and W are accepted together.
   always @(posedge clk) begin
@@ -224,7 +251,13 @@ module wptr_tb_axil_host (
         REG_FAIL_CLOSED: if (wdata[0]) scoreboard.model.fail_closed_clear(cycle);
         REG_MASS_CANCEL: scoreboard.model.mass_cancel_write(cycle, wdata);
         REG_QUERY_KEY: query_key <= wdata;
-        REG_QUERY_START: if (wdata[0]) scoreboard.query_started(query_key[11:0], query_key[31:16]);
+        REG_QUERY_START: begin
+          if (wdata[0] && !query_running) begin
+            scoreboard.query_started(query_key[11:0], query_key[31:16]);
+            query_running = 1'b1;
+            queries_taken++;
+          end
+        end
         default: begin
           if (awaddr >= REG_SESSION_RATE && awaddr < REG_SESSION_RATE + 12'h40) begin
             automatic logic [2:0] session = 3'((awaddr - REG_SESSION_RATE) >> 3);

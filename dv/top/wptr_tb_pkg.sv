@@ -473,6 +473,7 @@ package wptr_tb_pkg;
       int oldest = -1;
       longint oldest_cycle;
       longint found_cycle = model.last_cycle;
+      handle_t found_handle = '0;
       for (int p = 0; p < PORTS; p++) begin
         foreach (response_seen[p][i]) begin
           if (response_seen[p][i].beats[2] == missing) begin
@@ -487,11 +488,23 @@ package wptr_tb_pkg;
         foreach (venue_seen[v][i]) begin
           header_t header = venue_seen[v][i].beats[0];
           if (venue_seen[v][i].beats[5] == missing && venue_seen[v][i].beats[6] != 0) begin
-            found_port = int'(header.session);
+            // Sequenced 24 or more cycles before its first beat and before
+            // the next record written. The latest such cycle is taken, which
+            // is exact when the venue port was idle.
+            longint latest = venue_seen[v][i].cycle - longint'(OUTPUT_LATENCY);
+            if (audit_seen.size() > 0 && longint'(audit_seen[0].cycle) < latest) begin
+              latest = longint'(audit_seen[0].cycle);
+            end
+            if (latest > found_cycle) found_cycle = latest;
+            found_port   = int'(header.session);
+            found_handle = venue_seen[v][i].beats[1];
           end
         end
       end
       txn = '{default: '0};
+      // An accepted new order names its slot only in its venue record
+      txn.slot = found_handle.slot;
+      txn.generation = found_handle.generation;
       txn.sequence_number = missing;
       txn.cycle = 64'(found_cycle);
       txn.ptp = ptp_at.exists(found_cycle) ? ptp_at[found_cycle] : '0;

@@ -17,6 +17,10 @@ module wptr_tb_stream_source #(
 
   int unsigned gap_percent = 0;  // chance of an idle cycle before each beat
   logic [63:0] last_beat_cycle;  // cycle of the last accepted TLAST beat
+  int unsigned beats_taken = 0;
+  bit presented = 1'b0;  // a beat is up and not yet taken
+  int unsigned records_assembled;  // since the last reset
+  bit unchecked = 1'b0;  // records no longer compared with those sent
 
   initial begin
     tdata  = '0;
@@ -67,39 +71,104 @@ module wptr_tb_stream_source #(
     post(request);
   endtask
 
-  // Beats change on the falling edge and TREADY is sampled on the rising
-  // edge. TVALID drops on a falling edge only when no record follows, so
-  // records go back to back.
+  // Beats change on the falling edge. TVALID drops on a falling edge only
+  // when no record follows, so records go back to back.
   task automatic run_send(input record_t beats, input int unsigned count, input bit marked,
                           input int unsigned trailing);
     int unsigned total = count + trailing;
+    expect_record(beats, count);
     for (int unsigned beat = 0; beat < total && !abandon; beat++) begin
+      int unsigned taken_before;
       @(negedge clk);
       while (gap_percent != 0 && ($urandom % 100) < gap_percent) begin
         tvalid = 1'b0;
         @(negedge clk);
       end
-      tdata  = (beat < count) ? beats[beat] : 64'hDEAD_0000_0000_0000 | 64'(beat);
-      tlast  = (beat == count - 1 && marked) || (trailing != 0 && beat == total - 1);
+      tdata = (beat < count) ? beats[beat] : 64'hDEAD_0000_0000_0000 | 64'(beat);
+      tlast = (beat == count - 1 && marked) || (trailing != 0 && beat == total - 1);
       tvalid = 1'b1;
-      do @(posedge clk); while (!tready && !abandon);
+      presented = 1'b1;
+      taken_before = beats_taken;
+      wait (beats_taken != taken_before || abandon);
     end
+    if (abandon) presented = 1'b0;
   endtask
 
+  // HANDSHAKE
+  // A process resumed by the clock edge can see TREADY after the edge, so
+  // the sender waits for beats_taken, which samples TREADY with the monitor.
+  always @(posedge clk) begin
+    if (rst_n && tvalid && tready) begin
+      beats_taken++;
+      presented = 1'b0;
+    end
+  end
+
+  // A beat taken and not followed by the next one is withdrawn. This does
+  // not look at the send server, because a call made at a falling edge can
+  // mark the next record as sending before this block runs, which would
+  // leave the last beat up to be taken twice.
   always @(negedge clk) begin
-    if (!sending) begin
+    if (!presented) begin
       tvalid = 1'b0;
       tlast  = 1'b0;
     end
   end
 
   task automatic idle();
-    if (requests.size() != 0 || requests_done != requests_posted) abandon = 1'b1;
+    if (requests.size() != 0 || requests_done != requests_posted) begin
+      abandon   = 1'b1;
+      unchecked = 1'b1;
+    end
   endtask
 
   task automatic send_record(input record_t beats);
     send(beats, 8, 1'b1, 0);
   endtask
+
+  // SENT RECORDS
+  // Every send makes exactly one record at the port, its first count beats
+  // (at most eight). An abandoned record leaves the framing unknown, so
+  // records are no longer compared until the next reset.
+  typedef struct {
+    record_t beats;
+    int unsigned count;
+  } expected_record_t;
+
+  expected_record_t expected[$];
+
+  function automatic void expect_record(input record_t beats, input int unsigned count);
+    expected_record_t item;
+    item.beats = '0;
+    item.count = (count > 8) ? 8 : count;
+    for (int beat = 0; beat < 8; beat++) if (beat < item.count) item.beats[beat] = beats[beat];
+    expected.push_back(item);
+  endfunction
+
+  function automatic void compare_record(input record_t beats, input int unsigned count);
+    expected_record_t want;
+    if (unchecked) return;
+    if (expected.size() == 0) begin
+      $error("%s %0d: record assembled that was never sent", IS_REPORT ? "report" : "strategy",
+             INDEX);
+      scoreboard.failures++;
+      return;
+    end
+    want = expected.pop_front();
+    if (count != want.count || beats !== want.beats) begin
+      $error("%s %0d: record broken at the port\n  sent %0d beats %s\n  took %0d beats %s",
+             IS_REPORT ? "report" : "strategy", INDEX, want.count, record_string(want.beats),
+             count, record_string(beats));
+      scoreboard.failures++;
+    end
+  endfunction
+
+  // A record cut by the reset is finished after it as a broken one
+  always @(negedge rst_n) begin
+    expected.delete();
+    unchecked = sending;
+    records_assembled = 0;
+  end
 
   // MONITOR
   // A record ends at TLAST or at its eighth beat. After eight beats without
@@ -125,6 +194,8 @@ module wptr_tb_stream_source #(
           record.count = assembled_count + 1;
           record.tlast_on_last = tlast;
           last_beat_cycle <= cycle_now;
+          records_assembled++;
+          compare_record(beats, assembled_count + 1);
           if (IS_REPORT) scoreboard.report_accepted(INDEX, record, longint'(cycle_now));
           else scoreboard.strategy_accepted(INDEX, record, longint'(cycle_now));
           discarding <= !tlast;

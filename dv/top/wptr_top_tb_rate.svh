@@ -1079,8 +1079,6 @@ task automatic rate_query_busy_start();
   u_host.write_ok(REG_QUERY_START, 32'd1);
   u_host.read_ok(REG_QUERY_STATUS, status_after);
 
-  // The host monitor took the second start as a query, the gate must not
-  void'(scoreboard.query_keys.pop_back());
   if (!status_before[0] || !status_after[0]) begin
     rate_fail("query no longer busy at the second start, placement not reached");
   end
