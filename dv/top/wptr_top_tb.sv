@@ -394,6 +394,10 @@ module wptr_top_tb;
   `include "wptr_top_tb_targets.svh"
   `include "wptr_top_tb_rate.svh"
   `include "wptr_top_tb_churn.svh"
+  `include "wptr_top_tb_mass.svh"
+  `include "wptr_tb_counter_check.svh"
+  `include "wptr_top_tb_ring.svh"
+  `include "wptr_top_tb_integration.svh"
 
   initial begin
     string test_name;
@@ -402,6 +406,7 @@ module wptr_top_tb;
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     configure_test(test_name);
+    configure_ring_test(test_name);
     reset_gate();
     bring_up();
     case (test_name)
@@ -438,9 +443,29 @@ module wptr_top_tb;
       "stale_edge": test_stale_edge();
       "reset_ports": test_reset_ports();
       "client_id_churn": test_client_id_churn();
+      "mass_disconnect_pipeline": test_mass_disconnect_pipeline();
+      "mass_cancel_down": test_mass_cancel_down();
+      "mass_all_links": test_mass_all_links();
+      "mass_host_during_disconnect": test_mass_host_during_disconnect();
+      "mass_second_disconnect": test_mass_second_disconnect();
+      "mass_reconnect_trading": test_mass_reconnect_trading();
+      "mass_step_meets_strategy": test_mass_step_meets_strategy();
+      "mass_cancel_reject_relink": test_mass_cancel_reject_relink();
+      "mass_step_run_bound": test_mass_step_run_bound();
+      "mass_reset_walk": test_mass_reset_walk();
+      "mass_walk_full": test_mass_walk_full();
+      "mass_cancel_host": test_mass_cancel_host();
+      "mass_disconnect_flags": test_mass_disconnect_flags();
+      "counter_clear": test_counter_clear();
+      "ring_reopen": test_ring_reopen();
+      "ring_full_traffic": test_ring_full_traffic();
+      "kill_edge": test_kill_edge();
+      "source_negedge": test_source_negedge();
+      "query_busy_start": test_query_busy_start();
       default: $fatal(1, "no test named %s", test_name);
     endcase
     drain();
+    check_counters();
     scoreboard.final_check();
     if (scoreboard.failures != 0) $fatal(1, "%0d mismatches", scoreboard.failures);
     $display("%0d records compared, %0d uncertain", scoreboard.compared, scoreboard.uncertain);
