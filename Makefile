@@ -208,8 +208,11 @@ ci: $(CI_FIRST) $(filter $(BUILD)/test/top_%,$(TEST_RESULTS)) $(LINT_RESULTS) $(
 test: $(TEST_RESULTS)
 	@scripts/test_summary $(TEST_RESULTS)
 
+# The long tests run for up to an hour each on a loaded machine.
+LONG_TIMEOUT ?= 7200
+
 test-long:
-	@$(MAKE) --no-print-directory test TESTS="$(LONG_NAMES)"
+	@$(MAKE) --no-print-directory test TESTS="$(LONG_NAMES)" TEST_TIMEOUT=$(LONG_TIMEOUT)
 
 lint: $(LINT_RESULTS)
 	@scripts/test_summary $(LINT_RESULTS)

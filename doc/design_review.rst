@@ -36,8 +36,8 @@ top-level test plan (``dv/top/test_plan.rst``).
        records of every FIFO are held for cancels, and steps go out whatever
        the link state.
      - ``mass_cancel`` unit test (venue with no credit, skip and come
-       back); the unit is not in the gate yet, so the top-level case is
-       not written
+       back); top-level ``mass_cancel_down`` (venue holding TREADY low with
+       its FIFO full)
    * - R3
      - The mass-cancel walk follows the links of a removed or reused slot,
        or starts before the last insert is linked.
@@ -73,7 +73,7 @@ top-level test plan (``dv/top/test_plan.rst``).
      - high
      - 2 x 16,384 buckets of 8 ways and the reason order index full.
      - ``order`` test (churn at full load, directed index full); top-level
-       churn at 131,072 live orders not written yet
+       ``client_id_churn`` at 131,072 live orders (``make test-long``)
    * - R7
      - A single-choice position hash rejects too many new keys at a quarter
        load.
@@ -171,8 +171,7 @@ top-level test plan (``dv/top/test_plan.rst``).
      - high
      - An order whose venue has no free credit is skipped, and its venue
        joins the request's retry set (see R20).
-     - ``mass_cancel`` unit test; the top-level ``mass_cancel_down`` case is
-       not written because the unit is not in the gate yet
+     - ``mass_cancel`` unit test; top-level ``mass_cancel_down``
    * - R18
      - A full audit ring stops the sequencer, so reports, cancels and
        mass-cancel steps stop too.
@@ -199,8 +198,8 @@ top-level test plan (``dv/top/test_plan.rst``).
        place with the skipped venues as its venue set and is walked again
        only when one of them can take a step, while the round robin moves
        on. Busy stays high meanwhile.
-     - ``mass_cancel`` unit test (venue without credit); top-level case
-       planned
+     - ``mass_cancel`` unit test (venue without credit); top-level
+       ``mass_cancel_down``
    * - R21
      - A cancel reject lands after a short walk has ended, so the order
        works on for a disconnected session. On a long walk, rejects from any
@@ -210,8 +209,8 @@ top-level test plan (``dv/top/test_plan.rst``).
        a session whose link is low raises a disconnect request of that
        session, which merges with a waiting one. A host command leaves a
        rejected order live.
-     - ``mass_cancel`` unit test (reject while disconnected); top-level case
-       planned
+     - ``mass_cancel`` unit test (reject while disconnected); top-level
+       ``mass_cancel_reject_relink``
    * - R22
      - ``ARB_STEP_RUN`` has no register, ``MASS_CANCEL`` has no
        ``all_sessions`` bit, a refused write is undefined, and the host can
@@ -247,7 +246,8 @@ top-level test plan (``dv/top/test_plan.rst``).
      - Budgets stated in the architecture (2.7 ms for 131,072 orders on one
        venue). Queries rank above steps in the internal class, so a query
        waits only for the report run.
-     - Not a functional change; arbiter test planned for the query order
+     - Not a functional change; ``arbiter`` test (queries and steps
+       together)
    * - R26
      - A ``MASS_CANCEL`` at *c* while a walk ends at *c* + 2 lets busy fall
        before the new request has been walked.
@@ -260,7 +260,8 @@ top-level test plan (``dv/top/test_plan.rst``).
        replace-pending, and it is unclear which pending state clears.
      - low
      - Only replace-pending clears. The order stays cancel-pending.
-     - ``model`` self-test planned; top-level case planned
+     - Top-level ``mass_step_meets_strategy`` (steps on replace-pending
+       orders); no ``model`` self-test case
    * - R28
      - Disconnect coverage refers to the bank of a step that is never
        issued, and a passed-over order leaves no record, so the end of a
@@ -282,7 +283,8 @@ top-level test plan (``dv/top/test_plan.rst``).
      - low
      - The step run only picks between the lower classes, and never takes a
        cycle from a report.
-     - Arbiter test planned
+     - ``arbiter`` test (report and step runs together); ``make formal``
+       arbiter ``prove_steps``
    * - R31
      - A serial model cannot predict which steps occur, so a testbench
        cannot check their outcomes.
@@ -291,4 +293,4 @@ top-level test plan (``dv/top/test_plan.rst``).
        decides its outcome. The walk is checked by the end-of-request
        property when busy falls.
      - ``mass_cancel`` unit test (steps taken from the unit's outputs);
-       top-level case planned
+       every top-level ``mass_*`` test
