@@ -42,9 +42,14 @@ finding is `doc/design_review.rst`. Software sees the block through
 
 ## Build and test
 
-The test command is `make ci`, which runs `make lint`, `make test`,
-`make elab` and `make mutants`. `.ci/run` checks the tools and calls it. The
-tools are Verilator 5.052, slang and Yosys with `read_slang`.
+The test command is `make ci`, which runs every check of `make lint`,
+`make test`, `make elab` and `make mutants` in one job pool, so `make ci -j N`
+keeps N jobs busy whatever their stage. Every lint top, elab top, test build,
+test run and mutant row is one job, and ci prints one summary per stage at the
+end and fails if any stage failed. `.ci/run` checks the tools, installs
+ccache from Debian if it is missing and calls
+`make ci -j $(nproc) --output-sync=target VERILATOR_JOBS=2`. The tools are
+Verilator 5.052, slang and Yosys with `read_slang`.
 
 - `make test` builds every `dv/unit/*/sim.f` with Verilator (assertions on)
   and runs it on its fixed seeds from random initial state. The top-level
@@ -55,34 +60,51 @@ tools are Verilator 5.052, slang and Yosys with `read_slang`.
 - `make test TESTS="fifo top_smoke"` runs a subset.
 - `make test-long` runs the top-level tests of `dv/top/tests_long`, which
   are too long for `make ci` (the client-ID churn at 131,072 live orders
-  runs for about 12 minutes).
+  runs for about 12 minutes), with a time-out of 7,200 s per run.
 - `make lint` runs `verilator --lint-only -Wall` and slang on every top in
-  `LINT_TOPS`, `wptr_top` included. Waivers are in `rtl/lint_waivers.vlt`
-  with their reasons.
+  `LINT_TOPS`, `wptr_top` included, with the log of each top in
+  `build/lint/<top>.out`. Waivers are in `rtl/lint_waivers.vlt` with their
+  reasons.
 - `make elab` reads each top into Yosys and fails on any latch,
   combinational loop, undriven or multiply driven net.
 - `make mutants` applies each row of `dv/mutants/mutants.tsv` to a copy of
-  the tree and runs the test named in that row. A survivor fails the run
-  unless its row carries a waiver.
+  the tree in `build/mutants/<id>` and runs the tests named in that row on
+  seed 1. The row's old text is looked for at its line, and else as the one
+  line of the file that holds it; a row whose text is missing or found twice
+  fails. A row is killed only when one of its tests fails. A build failure,
+  a time-out or a survivor fails the run, unless a survivor's row carries a
+  waiver.
 - `make formal` runs the SymbiYosys proofs in `dv/formal` (not part of
-  `make ci`).
+  `make ci`, because it takes several minutes).
+- `make coverage` builds the top testbench with line and toggle coverage in
+  `build/coverage`, runs `top_random` on seeds 1 to 3 and eight directed
+  top tests (`COVERAGE_TESTS`), merges the results into
+  `build/coverage/coverage.dat` and prints line and toggle coverage per RTL
+  unit. The testbench, the checkers and the memory models are not counted.
+  It is not part of `make ci`.
 - `make synth TOP=<module>` and `make pnr TOP=<module>` run the OpenROAD flow
-  on one block (`FLOW_HOME` must point at the flow).
+  on one block (`FLOW_HOME` must point at the flow). `make synth-units`
+  synthesizes every unit of `wptr_top` on its own at its parameters in the
+  gate, links the gate from the unit netlists and times it with OpenSTA.
 
-The top-level testbench calls its clocked tasks from many places, and
-Verilator copies every such call into one large function, so the top build
-compiles its C++ without optimization (`BUILD_FLAGS_top` in the Makefile).
+Unit tests compile their C++ at `-O1`, one file at a time rather than in
+groups (`UNIT_BUILD_FLAGS`). The top-level testbench calls its clocked tasks
+from many places, and Verilator copies every such call into one large
+function, so the top build compiles its C++ without optimization
+(`BUILD_FLAGS_top`). Where ccache is installed, every build of a run shares
+one cache in `build/ccache`, so the Verilator runtime is compiled once and a
+mutant build recompiles only the files its change touches.
 
 ## Features as built
 
 The gate runs end to end. Every unit below is in `wptr_top` at its final
 microarchitecture and passes its own self-checking testbench with
-assertions on, from random initial state, on fixed seeds, except the
-mass-cancel unit, which is built and tested alone.
+assertions on, from random initial state, on fixed seeds.
 
 - Ingress: 16 record assemblers with malformed-record detection and
-  response-slot credits, report-first arbitration with a programmable run
-  bound and a two-cycle strategy-port pause, sequencer with sequence number,
+  response-slot credits, report-first arbitration with programmable report
+  and step run bounds, queries ranked above steps, a held cycle for the
+  walker and a two-cycle strategy-port pause, sequencer with sequence number,
   cycle and PTP stamps, bank bit and CRC-32C key hashes through balanced XOR
   trees, init counter.
 - Live-order table: client-ID index of 2 x 16,384 buckets x 8 ways with
@@ -100,14 +122,17 @@ mass-cancel unit, which is built and tested alone.
   insertion, open buy, open sell and net position, level open-notional sums,
   every limit checked against headroom for both outcomes of the transaction
   ahead, entries freed when empty.
-- Arithmetic: exact 166-bit notional trees, overflow at the 128-bit edge,
+- Arithmetic: exact 166-bit notional products from radix-4 Booth rows in
+  one carry-save tree each, overflow at the 128-bit edge,
   lot and tick divisibility, tick bands, collar and staleness, order
   notional limits, fixed 12-cycle latency.
 - Rate limiter: session and account token buckets in virtual-scheduling form.
 - Decision: vote selection by the accept of the transaction ahead, reason
   priority, kill, links and gate closed at their sequence points.
-- Egress: 32-record venue FIFOs with credits and the cancel reserve,
-  response FIFOs, record formatting.
+- Egress: 32-record venue queues with credits and the cancel reserve, and
+  8-record response queues, each kind in one shared macro store read in
+  turn behind two output registers per port, record formatting, and the
+  free credits per venue for the walker.
 - Audit logger: ring claims at sequencing, drop and fail-closed on a full
   ring, low-water mark, 512-bit AXI4 writer that packs two records a beat
   and waits at most 4 cycles for a lone record's partner.
@@ -115,8 +140,10 @@ mass-cancel unit, which is built and tested alone.
   the cycle count with a low-word latch, a counter clear, the exposure
   query, the interrupt, and SLVERR for a COMMIT that cannot be queued and a
   KILL index beyond its table.
-- Mass cancel (`wptr_mass_cancel`): the walker of the specification, with
-  its own testbench. It is not connected in the gate yet.
+- Mass cancel (`wptr_mass_cancel`): requests from link falls, cancel
+  rejects of disconnected sessions and `MASS_CANCEL` writes, one walk at a
+  time over the session lists, steps with their venue credit reserved at
+  grant, and a held arbitration cycle for a list read that waits.
 - Reference model: the serial machine of the specification, with its own
   self-test, driving the top-level scoreboard.
 
@@ -131,63 +158,118 @@ mass-cancel unit, which is built and tested alone.
 | Live orders with no index-full reject, 131,072 live then 16,384 cycles of churn | 131,072 | 131,072 live, the next new order rejected as order table full, 4,092 slots reused at the right generation, no index-full reject | `make test-long` (`top_client_id_churn`) |
 | Commit between two consecutive orders | no lost cycle | 128 of 128 transaction pairs around the switch in consecutive cycles, first new-bank transaction 2 cycles after the write | `make test TESTS=top_commit_no_gap` |
 | Arithmetic latency, every type and operand | fixed | 12 cycles | `make test TESTS=arith` |
-| Formal proofs (FIFO, free list, egress credits, arbiter) | pass | 4 of 4 proved | `make formal` |
-| Mutants killed | 30 drawn, at most 2 waived | see `dv/mutants/mutants.tsv` | `make mutants` |
+| Formal proofs (FIFO, free list, egress credits, arbiter progress and pause, arbiter hold, step run and class progress) | pass | 5 proofs and 5 covers pass, 137 s in all | `make formal` |
+| Covered orders left live when a mass-cancel or disconnect request finishes | none | none in any `top_mass_*` test, checked against the model at every fall of busy | `make test TESTS=top_mass_all_links` and the other `top_mass_*` tests |
+| Steps next to strategy transactions on one order, seed 1 | each case of the specification occurs | step then cancel 5, cancel then step 3, ending fill then step 4, step on a replace-pending order 46, step then replace 1 | `make test TESTS=top_mass_step_meets_strategy` |
+| Counters against the testbench's own counts | equal | every counter equal at the end of every top-level test | `make test` (every `top_*` test) |
+| Mutants killed | 35 drawn, at most 2 waived | see `dv/mutants/mutants.tsv` | `make mutants` |
+| RTL coverage on 12 top-level runs | none set | 94.8% line, 93.3% toggle, lowest bank (67.3% toggle) and csr (84.3% line) | `make coverage`, run before the egress and arithmetic rework |
 
 Synthesis of single units before placement (`make synth TOP=<unit>`, ASAP7,
 2,604 ps clock, 30% input and output delays, ideal clock, no wire load):
 
-| Unit | Cells | Worst setup slack, WC |
-|---|---|---|
-| `wptr_arbiter` | 7,902 | 640.9 ps |
-| `wptr_sequencer` | 3,527 | 887.3 ps |
-| `wptr_ingress_port` | 6,518 | 1,022.4 ps |
-| `wptr_egress` | 199,825 | 736.3 ps |
-| `wptr_audit` | 14,079 | 1,021.5 ps |
-| `wptr_arith` | 219,705 | 907.4 ps |
+| Unit | Cells | Area | Worst setup slack, WC |
+|---|---|---|---|
+| `wptr_arbiter` | 7,902 | | 640.9 ps |
+| `wptr_sequencer` | 3,527 | | 887.3 ps |
+| `wptr_ingress_port` | 6,518 | | 1,022.4 ps |
+| `wptr_egress` | 69,258 | 14,289 um2 | 859.3 ps |
+| `wptr_audit` | 14,079 | | 1,021.5 ps |
+| `wptr_arith` | 166,340 | 20,564 um2 | 376.7 ps |
 
 The `wptr_audit` row was measured before the audit writer learned to pack
-two records a beat, and was not run again.
-`make pnr TOP=wptr_sequencer` routed the sequencer as it was before its hash
-was restructured, with 42.2 ps setup slack at WC, 2.3 ps hold slack at BC and
-no DRC violation. The other units were not placed.
+two records a beat, and the arbiter row before the step run bound. Neither
+was run again. `make pnr TOP=wptr_sequencer` routed the sequencer as it was
+before its hash was restructured, with 42.2 ps setup slack at WC, 2.3 ps
+hold slack at BC and no DRC violation. The other units were not placed.
 
-Most of the egress area is in the eight response FIFOs, which keep their
-records in flops, and in the delayed write and bypass that the RAM wrapper
-adds to every venue FIFO. Most of the arithmetic area is in the two
-notional trees, whose 16 x 16 partial products each carry their own adder.
-Neither has been cut yet (see known issues).
+The egress keeps its venue queues in one store of 12 fakeregfile_128x64
+macros and its response queues in one store of 5 fakeregfile_64x64 macros.
+Each port reads the store in its own turn behind two output registers, so
+the area left is mostly those registers and their multiplexers. The egress
+was 199,825 cells and 41,321 um2 with a flop FIFO per port. The arithmetic
+forms each product from radix-4 Booth rows in one carry-save tree with a
+single adder, and chooses the tick band before its operand register. It was
+219,705 cells and 28,981 um2 with an adder per 16 x 16 partial product, and
+its slack fell from 907.4 ps to 376.7 ps with the change.
+
+`make synth-units` synthesized the units of `wptr_top` one by one on the
+tree as it stood before mass cancel was wired and before the egress and
+arithmetic rework. The order, position and arithmetic units did not finish
+on the loaded machine, so the figures cover 14 of 17 unit types:
+
+| Unit | Instances | Cells | Logic area | Macros | Worst setup slack, WC |
+|---|---|---|---|---|---|
+| `wptr_instrument` | 1 | 243,990 | 22,034 um2 | 1,808 | -19,638.9 ps |
+| `wptr_account` | 1 | 58,951 | 7,774 um2 | 58 | 1,202.2 ps |
+| `wptr_rate` | 1 | 45,583 | 6,397 um2 | 32 | 538.1 ps |
+| `wptr_decision` | 1 | 28,885 | 3,936 um2 | 8 | 160.9 ps |
+| `wptr_audit` | 1 | 14,041 | 2,097 um2 | 4 | 975.4 ps |
+| `wptr_csr` | 1 | 13,852 | 2,054 um2 | 0 | 594.6 ps |
+| `wptr_bank` | 1 | 11,785 | 1,674 um2 | 0 | 868.9 ps |
+| `wptr_arbiter` | 1 | 7,902 | 1,077 um2 | 0 | 640.9 ps |
+| `wptr_ingress_port`, strategy and report | 16 | 6,518 and 6,555 | 995 and 1,004 um2 | 0 | 972.7 ps |
+| `wptr_sequencer` | 1 | 3,527 | 586 um2 | 0 | 887.3 ps |
+
+Linked from these netlists, the gate has two failing paths before
+placement. Both are unbuffered nets of high fanout. The synchronized reset
+drives 11,260 loads on its way to the handshake outputs held low in reset
+(-20,236 ps), and the registered attribute address of `wptr_instrument`
+drives 352 macro address pins per bank (-19,638.9 ps). The macro count per
+RAM is in `doc/architecture.rst`.
 
 ## Known issues
 
-- Mass cancel and cancel-on-disconnect are not in the gate. `wptr_mass_cancel`
-  passes its own test, but the top ties its ports off, so a MASS_CANCEL
-  write answers SLVERR and a disconnect cancels nothing. The arbiter does
-  not yet have the step run bound (`ARB_STEP_RUN` is a register only), the
-  hold input, or queries ranked above steps, and the sequencer, egress and
-  decision outputs that the walker needs are not built.
-- `top_kill_bound` checks that every order decided from 2 cycles after a
-  KILL write or a link drop is rejected and that cancels go on, but its
-  traffic places no order of the killed scope within 4 cycles of the event
-  (the first comes 9 to 46 cycles after), so the edge of the bound is
-  exercised only by `top_kill_pipeline`, where every decision equals the
-  model's.
-- The ring-reopen, full-ring, disconnect and mass-cancel cases of
-  `dv/top/test_plan.rst` are not written. The client-ID churn has run on
-  one seed only.
-- The testbench's stream source reads TREADY in the process resumed by the
-  clock edge, so a record started at a falling edge can be broken. Every
-  test starts records after a rising edge. The host model logs a
-  QUERY_START that the gate ignores as a query, and the rate tests correct
-  for it.
-- `make synth TOP=wptr_top` has not been run. Every RAM larger than 4,096
-  bits is tiled from fakeram and fakeregfile macros, 28,770 macros for the
-  whole gate (table in `doc/architecture.rst`), and the 131,072-deep 1R1W
-  arrays take 1,024 register-file macros each, which is not a layout anyone
-  would tape out. A full-size layout needs a real memory compiler.
-- The area of `wptr_egress` and `wptr_arith` has not been cut. The changes
-  are known (one shared response store, no delayed write in FIFO RAMs,
-  shorter venue entries, Booth partial products) but not made.
-- Coverage is not measured, and `make formal` is not part of `make ci`.
+- `top_ring_full_traffic` fails and is listed in `dv/top/known_fail`. When
+  the ring is full, an accepted transaction whose audit record was dropped
+  has no sequencing cycle in the log. The scoreboard estimates it from the
+  venue record, which is exact only while the venue port is idle. At line
+  rate the estimate is late, and the model then applies a credit return
+  before the credit was taken ("venue 2 returned more credits than it
+  holds"). The fault is in the testbench, and no gate fault was found.
+- `top_mass_walk_full`, a walk over 131,072 live orders on every venue, is
+  in `dv/top/tests_long` but has never run to its end. The client-ID churn
+  has run on one seed only.
+- `top_mass_step_run_bound` does not bring steps near their bound. The
+  walker issues about one step every 7 cycles, so the longest gap between
+  strategy grants was 4 cycles at `ARB_STEP_RUN` 1 (bound 18). The bound is
+  checked by the `arbiter` unit test and the `prove_steps` proof.
+- A retry walk visits every live order on the venues of its retry set,
+  so an order that the first walk stepped is stepped again and logged with
+  0x45 while it is cancel-pending. The specification allows it, and it costs
+  one sequencing cycle per such order.
+- The top-level tests written before mass cancel leave
+  `cancel_on_disconnect` clear in every account, so their link drops raise
+  walks that step no order. Disconnect walks that cancel orders are covered
+  by the `top_mass_*` tests.
+- A read of `FAIL_CLOSED` a few cycles after its clear returned 1, and 0
+  after 20 cycles. The specification gives no read timing for it, the cycles
+  were not captured, and the ring tests wait 20 cycles.
+- `make synth TOP=wptr_top` did not finish. It was stopped after 19 minutes
+  in coarse synthesis because it could not end in the time left on a
+  shared machine, and `make synth-units` has no figures for the order,
+  position and arithmetic units. The two failing paths above are not fixed.
+  Registering the tile address once per macro row in the RAM wrappers and
+  giving the handshake gating its own copy of the reset are the proposed
+  fixes. The path from `wptr_order` through the decision operands into the
+  arithmetic, account and position units was not timed, and decision alone
+  has 160.9 ps on it.
+- Every RAM larger than 4,096 bits is tiled from fakeram and fakeregfile
+  macros, 28,731 macros for the whole gate (table in `doc/architecture.rst`),
+  and the 131,072-deep 1R1W arrays take 1,024 register-file macros each,
+  which is not a layout anyone would tape out. A full-size layout needs a
+  real memory compiler.
+- `make ci` takes longer than its 10-minute aim. `.ci/run` on a clean
+  checkout with an empty HOME took 28 minutes 12 seconds on 8 cores (lint 29
+  of 29, test 136 passed and 1 known failure, elab 29 of 29, mutants 34
+  killed and 1 waived). From timed pieces it is estimated at about 60
+  minutes on 2 cores. The top-level testbench build alone takes about 11
+  minutes and 8.6 GB.
+- `make formal` is not part of `make ci`. It took 137 s on a quiet
+  machine, but on a loaded machine two proofs reached their 120 s limit.
+- Coverage was measured before the egress and arithmetic rework and was not
+  run again.
+- The load port's readies are held low in reset twice, in `wptr_bank` and in
+  the top.
 - Hold slack before clock-tree synthesis is -10 ps on input ports wired
   straight to flops, because the minimum input delay is 0.
