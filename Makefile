@@ -105,15 +105,12 @@ SHARED_SOURCES := $(shell find rtl dv/model dv/common -type f 2>/dev/null)
 # A failed build is retried on the next run even if nothing changed.
 FAILED_BUILDS := $(shell grep -lx failed $(BUILD)/test/*/build.status 2>/dev/null)
 
-# The top-level testbench calls its clocked tasks from many places, and
-# Verilator copies each call into the one function of the test process. That
-# file alone is compiled without optimization (see the included makefile), and
-# the rest of the C++ at -O1, so the tests run several times faster than at -O0.
-# The files are compiled one by one to spread the work over every job slot.
-LARGE_FILES_MAKEFILE := scripts/unoptimized_large_files.mk
-BUILD_FLAGS_top := -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 --output-groups 0 \
-  -MAKEFLAGS "-f $(abspath $(LARGE_FILES_MAKEFILE))"
-$(BUILD)/test/top/build.status: $(LARGE_FILES_MAKEFILE)
+# Every task of the top-level testbench carries Verilator's no_inline_task
+# metacomment, so each task is one C++ function instead of a copy at each of
+# its calls. Verilator reports such a task as IMPURE where it reads or drives
+# a testbench signal. The warning is turned off because the task still
+# simulates correctly, it only loses the check for pure code.
+BUILD_FLAGS_top := -Wno-IMPURE -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 --output-groups 0
 
 # A unit test runs for seconds, so its C++ is compiled at -O1, which builds
 # faster than the default -Os and runs as fast. Each C++ file is compiled on

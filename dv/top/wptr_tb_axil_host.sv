@@ -46,6 +46,7 @@ module wptr_tb_axil_host (
   int unsigned requests_done;
 
   task automatic post(input wptr_tb_register_request request);
+    /*verilator no_inline_task*/
     int unsigned ticket = requests_posted++;
     requests.push_back(request);
     ->request_posted;
@@ -87,6 +88,7 @@ module wptr_tb_axil_host (
 
   task automatic timeout_check(inout int unsigned waited, input string what,
                                input logic [11:0] address);
+    /*verilator no_inline_task*/
     waited++;
     if (waited == TIMEOUT_CYCLES) begin
       $fatal(
@@ -100,6 +102,7 @@ module wptr_tb_axil_host (
   // ACCESS TASKS
   task automatic write(input logic [11:0] address, input logic [31:0] data,
                        output logic [1:0] response);
+    /*verilator no_inline_task*/
     wptr_tb_register_request request = new();
     request.write = 1'b1;
     request.address = address;
@@ -110,6 +113,7 @@ module wptr_tb_axil_host (
 
   task automatic read(input logic [11:0] address, output logic [31:0] data,
                       output logic [1:0] response);
+    /*verilator no_inline_task*/
     wptr_tb_register_request request = new();
     request.write = 1'b0;
     request.address = address;
@@ -124,6 +128,7 @@ module wptr_tb_axil_host (
   // a fixed order, so a drop and a raise in one time step could lose the raise.
   task automatic run_write(input logic [11:0] address, input logic [31:0] data,
                            output logic [1:0] response);
+    /*verilator no_inline_task*/
     int unsigned waited = 0;
     @(negedge clk);
     awaddr  = address;
@@ -148,6 +153,7 @@ module wptr_tb_axil_host (
 
   task automatic run_read(input logic [11:0] address, output logic [31:0] data,
                           output logic [1:0] response);
+    /*verilator no_inline_task*/
     int unsigned waited = 0;
     @(negedge clk);
     araddr  = address;
@@ -168,6 +174,7 @@ module wptr_tb_axil_host (
   endtask
 
   task automatic write_ok(input logic [11:0] address, input logic [31:0] data);
+    /*verilator no_inline_task*/
     logic [1:0] response;
     write(address, data, response);
     if (response != 2'b00) begin
@@ -177,6 +184,7 @@ module wptr_tb_axil_host (
   endtask
 
   task automatic read_ok(input logic [11:0] address, output logic [31:0] data);
+    /*verilator no_inline_task*/
     logic [1:0] response;
     read(address, data, response);
     if (response != 2'b00) begin
@@ -187,6 +195,7 @@ module wptr_tb_axil_host (
 
   // Low word first, the read of it latches the high word
   task automatic read64(input logic [11:0] address, output logic [63:0] data);
+    /*verilator no_inline_task*/
     logic [31:0] low;
     logic [31:0] high;
     read_ok(address, low);
@@ -195,6 +204,7 @@ module wptr_tb_axil_host (
   endtask
 
   task automatic read128(input logic [11:0] address, output logic [127:0] data);
+    /*verilator no_inline_task*/
     for (int word = 0; word < 4; word++) read_ok(address + 12'(4 * word), data[32*word+:32]);
   endtask
 

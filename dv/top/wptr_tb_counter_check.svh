@@ -170,6 +170,7 @@ endfunction
 
 // The two ways of counting agree whenever no audit record was dropped
 task automatic check_tallies(input longint counts[CLEARABLE_COUNTERS]);
+  /*verilator no_inline_task*/
   if (scoreboard.model.ring_dropped != 0) return;
   for (int n = 0; n < CLEARABLE_COUNTERS; n++) begin
     if (counts[n] != audit_tally[n]) begin
@@ -186,6 +187,7 @@ endtask
 // Low word first, then the high word it latched
 task automatic read_counter(input int unsigned counter, output logic [63:0] value,
                             output longint accept_cycle);
+  /*verilator no_inline_task*/
   logic [31:0] low;
   logic [31:0] high;
   u_host.read_ok(REG_COUNTER + 12'(8 * counter), low);
@@ -197,6 +199,7 @@ endtask
 // END-OF-TEST CHECK
 // Every transaction has left the pipeline and been compared before the reads.
 task automatic check_counters();
+  /*verilator no_inline_task*/
   longint counts[CLEARABLE_COUNTERS];
   logic [63:0] value;
   longint accept_cycle;
@@ -257,6 +260,7 @@ function automatic longint sample_expected(input counter_sample_t sample);
 endfunction
 
 task automatic counter_sample_reads(input int unsigned rounds, inout counter_sample_t samples[$]);
+  /*verilator no_inline_task*/
   for (int round = 0; round < rounds; round++) begin
     counter_sample_t sample;
     sample.counter = (round % 3 == 0) ? 0 : ((round % 3 == 1) ? 1 : 4);
@@ -267,6 +271,7 @@ task automatic counter_sample_reads(input int unsigned rounds, inout counter_sam
 endtask
 
 task automatic counter_traffic(input int unsigned records);
+  /*verilator no_inline_task*/
   fork
     g_strategy[0].u_strategy.traffic(records);
     g_strategy[2].u_strategy.traffic(records);
@@ -276,6 +281,7 @@ task automatic counter_traffic(input int unsigned records);
 endtask
 
 task automatic counter_settle();
+  /*verilator no_inline_task*/
   int unsigned quiet = 0;
   int unsigned waited = 0;
   while (quiet < 200 && waited < 100_000) begin
@@ -292,6 +298,7 @@ endtask
 // Reads and clears in the middle of traffic, each compared with the audit log
 // by the cycle in which it was accepted.
 task automatic test_counter_clear();
+  /*verilator no_inline_task*/
   counter_sample_t samples[$];
   logic [63:0] value;
   logic [31:0] low;

@@ -20,6 +20,7 @@ module wptr_tb_feed (
 
   // Driven on the falling edge, sampled on the rising edge
   task automatic update(input logic [15:0] instrument, input logic [63:0] price);
+    /*verilator no_inline_task*/
     int unsigned waited = 0;
     @(negedge clk);
     feed_instrument = instrument;

@@ -72,6 +72,7 @@ module wptr_tb_load_host (
   int unsigned requests_done;
 
   task automatic post(input wptr_tb_load_request request);
+    /*verilator no_inline_task*/
     int unsigned ticket = requests_posted++;
     requests.push_back(request);
     ->request_posted;
@@ -123,6 +124,7 @@ module wptr_tb_load_host (
   // CALLS
   task automatic write_burst(input logic [31:0] address, input logic [63:0] words[$],
                              input logic [7:0] strobe, output logic [1:0] response);
+    /*verilator no_inline_task*/
     wptr_tb_load_request request = new();
     request.kind = LOAD_WRITE_BURST;
     request.address = address;
@@ -134,6 +136,7 @@ module wptr_tb_load_host (
 
   task automatic read_burst(input logic [31:0] address, input int unsigned beats,
                             output logic [63:0] words[$], output logic [1:0] response);
+    /*verilator no_inline_task*/
     wptr_tb_load_request request = new();
     request.kind = LOAD_READ_BURST;
     request.address = address;
@@ -145,6 +148,7 @@ module wptr_tb_load_host (
 
   task automatic load_entry(input bit bank, input logic [31:0] base, input int unsigned index,
                             input int unsigned entry_words, input logic [63:0] words[$]);
+    /*verilator no_inline_task*/
     wptr_tb_load_request request = new();
     request.kind = LOAD_ENTRY;
     request.bank = bank;
@@ -157,6 +161,7 @@ module wptr_tb_load_host (
 
   task automatic check_entry(input bit bank, input logic [31:0] base, input int unsigned index,
                              input int unsigned entry_words);
+    /*verilator no_inline_task*/
     wptr_tb_load_request request = new();
     request.kind = LOAD_CHECK;
     request.bank = bank;
@@ -171,6 +176,7 @@ module wptr_tb_load_host (
 
   task automatic timeout_check(inout int unsigned waited, input string what,
                                input logic [31:0] address);
+    /*verilator no_inline_task*/
     waited++;
     if (waited == TIMEOUT_CYCLES) begin
       $fatal(1, "bulk load burst at %08h: no %s for %0d cycles", address, what, waited);
@@ -181,6 +187,7 @@ module wptr_tb_load_host (
   // Outputs change on the falling edge and inputs are sampled on the rising edge
   task automatic run_write_burst(input logic [31:0] address, input logic [63:0] words[$],
                                  input logic [7:0] strobe, output logic [1:0] response);
+    /*verilator no_inline_task*/
     logic [3:0] id = next_id++;
     int unsigned waited = 0;
     write_busy = 1'b1;
@@ -227,6 +234,7 @@ module wptr_tb_load_host (
 
   task automatic run_read_burst(input logic [31:0] address, input int unsigned beats,
                                 output logic [63:0] words[$], output logic [1:0] response);
+    /*verilator no_inline_task*/
     logic [3:0] id = next_id++;
     int unsigned waited = 0;
     words.delete();
@@ -269,6 +277,7 @@ module wptr_tb_load_host (
   // The model is told of an entry only once its burst answered OKAY.
   task automatic run_load_entry(input bit bank, input logic [31:0] base, input int unsigned index,
                                 input int unsigned entry_words, input logic [63:0] words[$]);
+    /*verilator no_inline_task*/
     logic [1:0] response;
     run_write_burst(base + 32'(index * entry_words * 8), words, 8'hFF, response);
     if (response != 2'b00) begin
@@ -309,6 +318,7 @@ module wptr_tb_load_host (
   // Readback of the shadow bank, reserved fields as zero
   task automatic run_check_entry(input bit bank, input logic [31:0] base, input int unsigned index,
                                  input int unsigned entry_words);
+    /*verilator no_inline_task*/
     logic [63:0] words[$];
     logic [1:0] response;
     words8_t expected8;

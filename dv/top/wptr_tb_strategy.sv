@@ -89,6 +89,7 @@ module wptr_tb_strategy #(
   endfunction
 
   task automatic send_strategy(input ingress_record_t record);
+    /*verilator no_inline_task*/
     records_sent++;
     u_source.send_record(record.beats);
   endtask
@@ -96,6 +97,7 @@ module wptr_tb_strategy #(
   task automatic new_order(input logic [2:0] venue, input logic [15:0] instrument,
                            input logic [11:0] account, input logic side, input logic [63:0] price,
                            input logic [39:0] quantity);
+    /*verilator no_inline_task*/
     sent_order_t order;
     ingress_record_t record;
     order.client_id = next_client_id();
@@ -122,6 +124,7 @@ module wptr_tb_strategy #(
   endtask
 
   task automatic cancel(input sent_order_t order);
+    /*verilator no_inline_task*/
     ingress_record_t record = strategy_record(
         TYPE_CANCEL,
         order.side,
@@ -139,6 +142,7 @@ module wptr_tb_strategy #(
 
   task automatic replace(input sent_order_t order, input logic [63:0] price,
                          input logic [39:0] total);
+    /*verilator no_inline_task*/
     ingress_record_t record = strategy_record(
         TYPE_REPLACE,
         order.side,
@@ -156,6 +160,7 @@ module wptr_tb_strategy #(
 
   // Malformed in one of several ways, sent as the gate will see it
   task automatic malformed();
+    /*verilator no_inline_task*/
     ingress_record_t record = strategy_record(
         TYPE_NEW,
         1'($urandom % 2),
@@ -202,6 +207,7 @@ module wptr_tb_strategy #(
 
   // New orders back to back, spread over venues, instruments and accounts
   task automatic traffic_new(input int unsigned records);
+    /*verilator no_inline_task*/
     for (int unsigned number = 0; number < records; number++) begin
       new_order(3'((number + PORT) % VENUES), 16'(number % instruments),
                 12'((number + PORT) % accounts), 1'(number % 2), reference_price, 40'd1);
@@ -211,6 +217,7 @@ module wptr_tb_strategy #(
 
   // Random mix over recently sent orders
   task automatic traffic(input int unsigned records);
+    /*verilator no_inline_task*/
     for (int unsigned number = 0; number < records; number++) begin
       int unsigned pick = $urandom % 100;
       repeat ($urandom % (idle_max + 1)) @(posedge clk);

@@ -37,6 +37,7 @@ module wptr_tb_stream_source #(
   bit sending;
 
   task automatic post(input wptr_tb_send_request request);
+    /*verilator no_inline_task*/
     int unsigned ticket = requests_posted++;
     requests.push_back(request);
     ->request_posted;
@@ -63,6 +64,7 @@ module wptr_tb_stream_source #(
   // marked, then trailing beats with TLAST on the final one.
   task automatic send(input record_t beats, input int unsigned count, input bit marked,
                       input int unsigned trailing);
+    /*verilator no_inline_task*/
     wptr_tb_send_request request = new();
     request.beats = beats;
     request.count = count;
@@ -75,6 +77,7 @@ module wptr_tb_stream_source #(
   // when no record follows, so records go back to back.
   task automatic run_send(input record_t beats, input int unsigned count, input bit marked,
                           input int unsigned trailing);
+    /*verilator no_inline_task*/
     int unsigned total = count + trailing;
     expect_record(beats, count);
     for (int unsigned beat = 0; beat < total && !abandon; beat++) begin
@@ -116,6 +119,7 @@ module wptr_tb_stream_source #(
   end
 
   task automatic idle();
+    /*verilator no_inline_task*/
     if (requests.size() != 0 || requests_done != requests_posted) begin
       abandon   = 1'b1;
       unchecked = 1'b1;
@@ -123,6 +127,7 @@ module wptr_tb_stream_source #(
   endtask
 
   task automatic send_record(input record_t beats);
+    /*verilator no_inline_task*/
     send(beats, 8, 1'b1, 0);
   endtask
 

@@ -283,6 +283,7 @@ function automatic void churn_check_model();
 endfunction
 
 task automatic test_client_id_churn();
+  /*verilator no_inline_task*/
   longint churn_end;
   int unsigned turn = 0;
   churn_venues_quiet = 1'b1;

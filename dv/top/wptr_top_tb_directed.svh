@@ -254,11 +254,13 @@ function automatic int unsigned host_queue(input bit write, input logic [11:0] a
 endfunction
 
 task automatic host_write(input logic [11:0] address, input logic [31:0] data);
+  /*verilator no_inline_task*/
   int unsigned target = host_queue(1'b1, address, data);
   while (directed_accesses_done < target) @(posedge clk);
 endtask
 
 task automatic host_read(input logic [11:0] address, output logic [31:0] data);
+  /*verilator no_inline_task*/
   int unsigned target = host_queue(1'b0, address, '0);
   while (directed_accesses_done < target) @(posedge clk);
   data = directed_read_data;
@@ -266,6 +268,7 @@ endtask
 
 task automatic query_expect(input logic [11:0] account, input logic [15:0] instrument,
                             input query_result_t want, input string what);
+  /*verilator no_inline_task*/
   int unsigned target = directed_queries_done + directed_queries.size() + 1;
   directed_query_t request;
   request.account = account;
@@ -277,6 +280,7 @@ task automatic query_expect(input logic [11:0] account, input logic [15:0] instr
 endtask
 
 task automatic directed_setup(input bit moved);
+  /*verilator no_inline_task*/
   int unsigned target = directed_setups_done + directed_setup_moved.size() + 1;
   directed_setup_moved.push_back(moved);
   while (directed_setups_done < target) @(posedge clk);
@@ -284,6 +288,7 @@ endtask
 
 // Every queued record sent
 task automatic senders_idle();
+  /*verilator no_inline_task*/
   bit busy = 1'b1;
   while (busy) begin
     @(posedge clk);
@@ -307,6 +312,7 @@ endfunction
 // Record queued to start after a delay, with its number among the source's records
 task automatic strategy_after(input int port, input record_t beats, input int unsigned delay,
                               output int unsigned number);
+  /*verilator no_inline_task*/
   directed_send_t item;
   number = claim(port);
   item.beats = beats;
@@ -316,6 +322,7 @@ endtask
 
 task automatic report_after(input logic [2:0] venue, input record_t beats, input int unsigned delay,
                             output int unsigned number);
+  /*verilator no_inline_task*/
   directed_send_t item;
   number = claim(report_source(venue));
   item.beats = beats;
@@ -424,6 +431,7 @@ function automatic void directed_fail(input string text);
 endfunction
 
 task automatic audit_of(input int source, input int unsigned number, output audit_record_t record);
+  /*verilator no_inline_task*/
   int unsigned waited = 0;
   while (directed_audit_of[source].size() <= number) begin
     @(posedge clk);
@@ -467,6 +475,7 @@ endfunction
 
 task automatic send_expect(input int port, input record_t beats, input logic [7:0] outcome,
                            input string what, output audit_record_t record);
+  /*verilator no_inline_task*/
   int unsigned number;
   strategy_after(port, beats, 0, number);
   audit_of(port, number, record);
@@ -476,6 +485,7 @@ endtask
 task automatic report_expect(input logic [2:0] venue, input record_t beats,
                              input logic [7:0] outcome, input string what,
                              output audit_record_t record);
+  /*verilator no_inline_task*/
   int unsigned number;
   report_after(venue, beats, 0, number);
   audit_of(report_source(venue), number, record);
@@ -483,6 +493,7 @@ task automatic report_expect(input logic [2:0] venue, input record_t beats,
 endtask
 
 task automatic handle_of(input directed_order_t order, output logic [63:0] handle);
+  /*verilator no_inline_task*/
   logic [66:0] key = {3'(order.port), order.client_id};
   int unsigned waited = 0;
   while (!directed_handles.exists(
@@ -497,6 +508,7 @@ endtask
 
 // Venue record of a transaction, by its sequence number
 task automatic venue_handle_of(input logic [63:0] sequence_number, output logic [63:0] handle);
+  /*verilator no_inline_task*/
   int unsigned waited = 0;
   while (!directed_venue_handle.exists(
       sequence_number
@@ -511,6 +523,7 @@ endtask
 // New order accepted and at the venue, optionally acknowledged
 task automatic place_order(input directed_order_t order, input bit acknowledge,
                            output logic [63:0] handle);
+  /*verilator no_inline_task*/
   audit_record_t record;
   send_expect(order.port, new_beats(order), REASON_ACCEPTED, "new order", record);
   handle_of(order, handle);
@@ -547,6 +560,7 @@ endfunction
 
 // Standard tables, plus the wide instrument and accounts, groups and firms 32 to 39
 task automatic load_directed_tables(input bit bank, input bit moved);
+  /*verilator no_inline_task*/
   logic [63:0] words[$];
   load_tables(bank);
   words = '{
@@ -609,6 +623,7 @@ endtask
 
 // Venues silent, the directed tables active and the wide instrument priced
 task automatic directed_begin();
+  /*verilator no_inline_task*/
   for (int venue = 0; venue < VENUES; venue++) set_answering(venue, 1'b0);
   directed_setup(1'b0);
   wait_cycles(50);
@@ -616,6 +631,7 @@ endtask
 
 // A report from every venue in every cycle, staggered by one cycle per venue
 task automatic report_flood(input int unsigned per_venue);
+  /*verilator no_inline_task*/
   int unsigned number;
   for (int venue = 0; venue < VENUES; venue++) begin
     for (int unsigned index = 0; index < per_venue; index++) begin
@@ -627,6 +643,7 @@ endtask
 // New orders back to back on one port
 task automatic stream_port(input int port, input int unsigned count, input logic [15:0] instrument,
                            input logic [63:0] price);
+  /*verilator no_inline_task*/
   for (int unsigned index = 0; index < count; index++) begin
     directed_order_t order = make_order(
         port, 3'(port), instrument, 12'(port), 1'(index % 2), price, 40'd1
@@ -639,11 +656,13 @@ endtask
 // One new order in every cycle from the eight ports
 task automatic stream_orders(input int unsigned per_port, input logic [15:0] instrument,
                              input logic [63:0] price);
+  /*verilator no_inline_task*/
   for (int port = 0; port < PORTS; port++) stream_port(port, per_port, instrument, price);
 endtask
 
 // Audit record of the transaction sequenced in a cycle
 task automatic audit_at(input longint cycle, output bit found, output audit_record_t record);
+  /*verilator no_inline_task*/
   int unsigned waited = 0;
   found = 1'b0;
   while ((directed_audit.size() == 0 || longint'(directed_audit[$].cycle) <= cycle) &&
@@ -662,6 +681,7 @@ endtask
 // New orders sequenced in cycles first and first + 1, the second one seeing the event
 task automatic check_edge(input longint first, input logic [7:0] outcome_before,
                           input logic [7:0] outcome_after, input string what);
+  /*verilator no_inline_task*/
   audit_record_t records[2];
   for (int index = 0; index < 2; index++) begin
     bit found;
@@ -687,6 +707,7 @@ endtask
 // TESTS
 // A fill and a replace of one order in adjacent cycles, both ways round
 task automatic test_fill_replace_adjacent();
+  /*verilator no_inline_task*/
   directed_order_t order;
   logic [63:0] handle;
   audit_record_t fill;
@@ -810,6 +831,7 @@ endtask
 
 // A replace in the cycle after the report that settles the previous one
 task automatic test_replace_after_ack();
+  /*verilator no_inline_task*/
   directed_order_t order;
   logic [63:0] handle;
   audit_record_t answer;
@@ -896,6 +918,7 @@ endtask
 
 // Cancels, replaces and duplicates right behind their new order
 task automatic chase(input int port, input bit accepted, input logic [7:0] kind, input string what);
+  /*verilator no_inline_task*/
   directed_order_t order;
   record_t chaser;
   audit_record_t first;
@@ -944,6 +967,7 @@ task automatic chase(input int port, input bit accepted, input logic [7:0] kind,
 endtask
 
 task automatic test_chase_new_order();
+  /*verilator no_inline_task*/
   directed_order_t order;
   directed_order_t other;
   directed_order_t again;
@@ -991,6 +1015,7 @@ endtask
 
 // Replace accepted, then the order ends before the venue answers it
 task automatic test_replace_fill_reject();
+  /*verilator no_inline_task*/
   directed_order_t order;
   logic [63:0] handle;
   audit_record_t fill;
@@ -1065,6 +1090,7 @@ endtask
 
 // 100 at 20 replaced by 300 at 10, with 50 filled before the ack
 task automatic test_replace_ack_raise();
+  /*verilator no_inline_task*/
   directed_order_t order;
   directed_order_t probe;
   logic [63:0] handle;
@@ -1148,6 +1174,7 @@ endtask
 
 // Replace acks that leave nothing remaining after fills
 task automatic test_replace_ack_empty();
+  /*verilator no_inline_task*/
   directed_order_t order;
   logic [63:0] handle;
   audit_record_t record;
@@ -1214,6 +1241,7 @@ endtask
 
 // A refused duplicate between an order and its cancel or replace
 task automatic test_duplicate_between();
+  /*verilator no_inline_task*/
   directed_order_t order;
   directed_order_t twin;
   logic [63:0] handle;
@@ -1299,6 +1327,7 @@ endtask
 
 // The venue refuses a cancel, the strategy cancels again
 task automatic test_venue_cancel_reject();
+  /*verilator no_inline_task*/
   directed_order_t order;
   logic [63:0] handle;
   audit_record_t answer;
@@ -1348,6 +1377,7 @@ endtask
 
 // EPOCH changed while orders are live
 task automatic test_old_epoch();
+  /*verilator no_inline_task*/
   directed_order_t older;
   directed_order_t newer;
   logic [63:0] old_handle;
@@ -1432,6 +1462,7 @@ endtask
 
 // Commits between orders streaming at one per cycle
 task automatic test_commit_between();
+  /*verilator no_inline_task*/
   directed_order_t order;
   logic [63:0] handle;
   logic [63:0] commit_sequence;
@@ -1542,6 +1573,7 @@ endtask
 
 // Outside events placed between transactions of adjacent cycles
 task automatic edge_settle();
+  /*verilator no_inline_task*/
   senders_idle();
   wait_cycles(60);
 endtask
@@ -1549,6 +1581,7 @@ endtask
 task automatic edge_register(input logic [11:0] address, input logic [31:0] data,
                              input longint offset, input logic [7:0] outcome_before,
                              input logic [7:0] outcome_after, input string what);
+  /*verilator no_inline_task*/
   stream_orders(12, 16'd1, 64'd1000);
   wait_cycles(40);
   host_write(address, data);
@@ -1558,6 +1591,7 @@ endtask
 task automatic edge_links(input bit strategy, input logic [7:0] links,
                           input logic [7:0] outcome_before, input logic [7:0] outcome_after,
                           input string what);
+  /*verilator no_inline_task*/
   stream_orders(12, 16'd1, 64'd1000);
   wait_cycles(40);
   if (strategy) strategy_link_up <= links;
@@ -1569,6 +1603,7 @@ endtask
 
 task automatic edge_feed(input logic [63:0] price, input logic [7:0] outcome_before,
                          input logic [7:0] outcome_after, input string what);
+  /*verilator no_inline_task*/
   stream_orders(12, 16'd9, 64'd1000);
   wait_cycles(40);
   u_feed.update(16'd9, price);
@@ -1576,6 +1611,7 @@ task automatic edge_feed(input logic [63:0] price, input logic [7:0] outcome_bef
 endtask
 
 task automatic edge_epoch(input logic [15:0] epoch);
+  /*verilator no_inline_task*/
   logic [15:0] previous = directed_epoch;
   logic [63:0] handles[2];
   bit found;
@@ -1600,6 +1636,7 @@ endtask
 
 // A session's burst cut to 1 while its tokens run far ahead
 task automatic edge_session_rate();
+  /*verilator no_inline_task*/
   longint written[PORTS];
   int unsigned exact_before = 0;
   int unsigned exact_after = 0;
@@ -1658,6 +1695,7 @@ endtask
 
 // The clear lets exactly one order through, whose own claim fails closed again
 task automatic edge_fail_closed();
+  /*verilator no_inline_task*/
   bit found;
   audit_record_t record;
   longint cycle;
@@ -1682,6 +1720,7 @@ endtask
 
 // RING_CONSUMER moved so that the ring is nearly full from its sequence point
 task automatic edge_ring_consumer();
+  /*verilator no_inline_task*/
   logic [31:0] producer;
   longint cycle;
   host_read(REG_RING_PRODUCER, producer);
@@ -1702,6 +1741,7 @@ task automatic edge_ring_consumer();
 endtask
 
 task automatic test_event_edges();
+  /*verilator no_inline_task*/
   directed_begin();
 
   // EVENTS AT K = -19

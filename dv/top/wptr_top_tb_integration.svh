@@ -1,5 +1,6 @@
 // HOST MASS CANCEL
 task automatic wait_mass_cancel_idle(input int unsigned limit);
+  /*verilator no_inline_task*/
   logic [31:0] status;
   int unsigned polls = 0;
   do begin
@@ -11,6 +12,7 @@ endtask
 
 // Venues accept every cancel, so a walk leaves nothing live
 task automatic accept_all_cancels();
+  /*verilator no_inline_task*/
   g_venue[0].u_venue.cancel_reject_percent = 0;
   g_venue[1].u_venue.cancel_reject_percent = 0;
   g_venue[2].u_venue.cancel_reject_percent = 0;
@@ -23,6 +25,7 @@ endtask
 
 // Host commands on a loaded session, one refused while the first runs
 task automatic test_mass_cancel_host();
+  /*verilator no_inline_task*/
   logic [31:0] status;
   logic [1:0] response;
   int unsigned remaining;
@@ -62,6 +65,7 @@ endtask
 // DISCONNECT
 // Odd accounts get cancel_on_disconnect in the bank that the commit activates.
 task automatic load_disconnect_flags();
+  /*verilator no_inline_task*/
   logic [63:0] words[$];
   load_tables(shadow_bank);
   for (int index = 1; index < TABLE_ENTRIES; index += 2) begin
@@ -89,6 +93,7 @@ task automatic load_disconnect_flags();
 endtask
 
 task automatic wait_mass_cancel_busy(input int unsigned limit);
+  /*verilator no_inline_task*/
   logic [31:0] status;
   int unsigned polls = 0;
   do begin
@@ -101,6 +106,7 @@ endtask
 // Two sessions drop one after the other, each with orders of flagged and
 // unflagged accounts on every venue
 task automatic test_mass_disconnect_flags();
+  /*verilator no_inline_task*/
   int unsigned remaining;
   load_disconnect_flags();
   accept_all_cancels();

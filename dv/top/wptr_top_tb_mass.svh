@@ -352,12 +352,14 @@ function automatic bit mass_queues_empty();
 endfunction
 
 task automatic mass_wait_sent();
+  /*verilator no_inline_task*/
   while (!mass_queues_empty()) @(posedge clk);
   wait_cycles(60);
 endtask
 
 // Venues answer everything, and the backlog has left
 task automatic mass_wait_venues();
+  /*verilator no_inline_task*/
   int unsigned waited = 0;
   while (venue_backlog() != 0 && waited < MASS_IDLE_TIMEOUT) begin
     @(posedge clk);
@@ -471,6 +473,7 @@ endfunction
 // Accounts 0 to 15 as load_tables writes them, with cancel-on-disconnect
 // set on the even ones
 task automatic mass_load_accounts(input bit bank);
+  /*verilator no_inline_task*/
   logic [63:0] words[$];
   for (int index = 0; index < TABLE_ENTRIES; index++) begin
     words = '{
@@ -504,6 +507,7 @@ task automatic mass_load_accounts(input bit bank);
 endtask
 
 task automatic mass_setup();
+  /*verilator no_inline_task*/
   load_tables(shadow_bank);
   mass_load_accounts(shadow_bank);
   commit();
@@ -522,6 +526,7 @@ function automatic logic [31:0] mass_command(input logic [2:0] session, input bi
 endfunction
 
 task automatic mass_write(input logic [31:0] command, input logic [1:0] expected);
+  /*verilator no_inline_task*/
   logic [1:0] response;
   u_host.write(REG_MASS_CANCEL, command, response);
   note($sformatf("MASS_CANCEL %08h answered %0d", command, response));
@@ -532,6 +537,7 @@ task automatic mass_write(input logic [31:0] command, input logic [1:0] expected
 endtask
 
 task automatic mass_read_status(output logic [31:0] value);
+  /*verilator no_inline_task*/
   u_host.read_ok(REG_MASS_CANCEL_STATUS, value);
 endtask
 
@@ -539,6 +545,7 @@ endtask
 // model at the read's cycle), and the done interrupt was raised
 task automatic mass_wait_idle(input string what,
                               input longint limit = longint'(MASS_IDLE_TIMEOUT));
+  /*verilator no_inline_task*/
   logic [31:0] value;
   longint read_cycle;
   longint clear_cycle;
@@ -569,6 +576,7 @@ endtask
 // A walk of many orders is waited for on the done interrupt and only then
 // polled, to keep about 150,000 status reads out of the run.
 task automatic mass_wait_done_irq(input string what, input longint limit);
+  /*verilator no_inline_task*/
   longint start = longint'(cycle_now);
   while (!irq) begin
     if (longint'(cycle_now) - start > limit) begin
@@ -584,6 +592,7 @@ endtask
 
 // Busy and a host command in progress, and a second write refused
 task automatic mass_expect_held(input string what);
+  /*verilator no_inline_task*/
   logic [31:0] value;
   logic [31:0] status;
   mass_read_status(value);
@@ -598,6 +607,7 @@ endtask
 
 // Requests raised late by cancel rejects are waited for as well
 task automatic mass_finish(input string test);
+  /*verilator no_inline_task*/
   logic [31:0] value;
   logic [31:0] status;
   mass_wait_idle(test);
@@ -633,6 +643,7 @@ endtask
 // flight every few cycles, when its link falls. Orders on even accounts
 // are cancelled, those on odd accounts are left alone.
 task automatic test_mass_disconnect_pipeline();
+  /*verilator no_inline_task*/
   mass_setup();
   for (int port = 0; port < PORTS; port++) mass_post_orders(port, 24, 0, 8);
   mass_wait_sent();
@@ -667,6 +678,7 @@ endtask
 // Venue 3 holds TREADY low, so its orders are skipped and busy stays high
 // until it drains, for each kind of host command
 task automatic mass_held_command(input logic [31:0] command, input string what);
+  /*verilator no_inline_task*/
   mass_venue_stall(3, 1'b1);
   for (int number = 0; number < 36; number++) begin
     int port = command[9] ? number % PORTS : int'(command[2:0]);
@@ -685,6 +697,7 @@ task automatic mass_held_command(input logic [31:0] command, input string what);
 endtask
 
 task automatic test_mass_cancel_down();
+  /*verilator no_inline_task*/
   mass_setup();
   for (int port = 0; port < PORTS; port++) mass_post_orders(port, 16, 0, 4);
   mass_wait_sent();
@@ -699,6 +712,7 @@ task automatic test_mass_cancel_down();
 endtask
 
 task automatic test_mass_all_links();
+  /*verilator no_inline_task*/
   mass_setup();
   for (int port = 0; port < PORTS; port++) mass_post_orders(port, 20, 0, 8);
   mass_wait_sent();
@@ -714,6 +728,7 @@ endtask
 // Venues answer late, so the disconnect's cancels are still pending when the
 // host walk reaches them
 task automatic test_mass_host_during_disconnect();
+  /*verilator no_inline_task*/
   mass_setup();
   mass_venues(300, 0, 0, 0);
   mass_post_orders(4, 120, 0, 8);
@@ -728,6 +743,7 @@ task automatic test_mass_host_during_disconnect();
 endtask
 
 task automatic test_mass_second_disconnect();
+  /*verilator no_inline_task*/
   mass_setup();
   mass_venues(200, 0, 0, 0);
   mass_post_orders(5, 150, 0, 8);
@@ -748,6 +764,7 @@ endtask
 
 // Orders sent after the link came back are newer than the boundary and stay live
 task automatic test_mass_reconnect_trading();
+  /*verilator no_inline_task*/
   int unsigned first_new;
   int unsigned slot;
   int unsigned live = 0;
@@ -790,6 +807,7 @@ endtask
 // that each pair shows up within the rounds. Rounds stop once every pair
 // has been seen.
 task automatic test_mass_step_meets_strategy();
+  /*verilator no_inline_task*/
   string wanted[$] = '{
       "step, cancel",
       "cancel, step",
@@ -833,6 +851,7 @@ endtask
 // Venues reject half the cancels while four links are low, so every reject
 // raises a disconnect again and the order is stepped once more
 task automatic test_mass_cancel_reject_relink();
+  /*verilator no_inline_task*/
   mass_setup();
   mass_venues(20, 0, 50, 0);
   for (int port = 0; port < 4; port++) mass_post_orders(port, 30, 0, 8);
@@ -876,6 +895,7 @@ function automatic longint mass_longest_gap();
 endfunction
 
 task automatic mass_run_bound(input int unsigned step_run);
+  /*verilator no_inline_task*/
   longint bound = (longint'(step_run) + 1) * (longint'(MASS_REPORT_RUN) + 1);
   longint longest;
   u_host.write_ok(REG_ARB_STEP_RUN, 32'(step_run));
@@ -912,6 +932,7 @@ task automatic mass_run_bound(input int unsigned step_run);
 endtask
 
 task automatic test_mass_step_run_bound();
+  /*verilator no_inline_task*/
   mass_setup();
   mass_venues(2, 0, 0, 0);
   mass_run_bound(1);
@@ -921,6 +942,7 @@ endtask
 
 // Reset while a walk waits on a held venue
 task automatic test_mass_reset_walk();
+  /*verilator no_inline_task*/
   logic [31:0] value;
   mass_order_t old_orders[$];
   mass_setup();
@@ -965,6 +987,7 @@ endtask
 
 // Every slot taken by orders on every venue and session, then every link falls
 task automatic test_mass_walk_full();
+  /*verilator no_inline_task*/
   int unsigned posted = 0;
   int unsigned remaining = 0;
   longint walk_limit = longint'(SLOTS) * MASS_WALK_ORDER_CYCLES;

@@ -261,6 +261,7 @@ endfunction
 
 // Accounts, groups and firms 48 to 55 into the shadow bank
 task automatic rate_load_body();
+  /*verilator no_inline_task*/
   logic [63:0] words[$];
   for (int index = 0; index < RATE_ENTRIES; index++) begin
     rate_setting_t setting = rate_settings[index];
@@ -299,12 +300,14 @@ endtask
 
 task automatic rate_session(input int session, input logic [31:0] interval,
                             input logic [15:0] burst);
+  /*verilator no_inline_task*/
   u_host.write_ok(REG_SESSION_RATE + 12'(8 * session), interval);
   u_host.write_ok(REG_SESSION_RATE + 12'(8 * session + 4), 32'(burst));
   wait_cycles(3);
 endtask
 
 task automatic rate_wait_until(input longint cycle);
+  /*verilator no_inline_task*/
   while (longint'(cycle_now) < cycle) @(posedge clk);
 endtask
 
@@ -408,11 +411,13 @@ function automatic int unsigned rate_send_at(input rate_item_t item, input longi
 endfunction
 
 task automatic rate_port_idle(input int port);
+  /*verilator no_inline_task*/
   while (rate_driven[port] < rate_sent[port].size()) @(posedge clk);
 endtask
 
 task automatic rate_audit(input int source, input int unsigned number,
                           output audit_record_t record);
+  /*verilator no_inline_task*/
   int unsigned waited = 0;
   while (rate_audit_of[source].size() <= int'(number)) begin
     @(posedge clk);
@@ -425,6 +430,7 @@ endtask
 
 task automatic rate_audit_find(input int source, input logic [63:0] sequence_number,
                                output audit_record_t record);
+  /*verilator no_inline_task*/
   int unsigned waited = 0;
   forever begin
     for (int index = 0; index < rate_audit_of[source].size(); index++) begin
@@ -442,6 +448,7 @@ endtask
 
 task automatic rate_send_expect(input rate_item_t item, input logic [7:0] outcome,
                                 input string what, output audit_record_t record);
+  /*verilator no_inline_task*/
   rate_audit(item.port, rate_send(item), record);
   rate_expect(record, outcome, what);
 endtask
@@ -449,6 +456,7 @@ endtask
 // Record sequenced in exactly the given cycle, with the given outcome
 task automatic rate_check_probe(input int port, input int unsigned number, input longint sequenced,
                                 input logic [7:0] outcome, input string what);
+  /*verilator no_inline_task*/
   audit_record_t record;
   rate_audit(port, number, record);
   rate_expect_cycle(record, sequenced, what);
@@ -457,12 +465,14 @@ endtask
 
 task automatic rate_probe(input rate_item_t item, input longint sequenced,
                           input logic [7:0] outcome, input string what);
+  /*verilator no_inline_task*/
   rate_check_probe(item.port, rate_send_at(item, sequenced), sequenced, outcome, what);
 endtask
 
 // Three orders of one account in cycles boundary - 1, boundary and boundary + 1
 task automatic rate_probe_edge(input int port, input logic [11:0] account, input longint boundary,
                                input string what);
+  /*verilator no_inline_task*/
   int unsigned numbers[3];
   for (int index = 0; index < 3; index++) begin
     numbers[index] = rate_send_at(
@@ -481,6 +491,7 @@ endtask
 task automatic rate_report(input int venue, input logic [7:0] kind, input rate_item_t order,
                            input logic [39:0] quantity, input logic [7:0] outcome,
                            input string what);
+  /*verilator no_inline_task*/
   logic [63:0] handle;
   audit_record_t record;
   ingress_record_t report;
@@ -496,6 +507,7 @@ task automatic rate_report(input int venue, input logic [7:0] kind, input rate_i
 endtask
 
 task automatic rate_handle_of(input rate_item_t order, output logic [63:0] handle);
+  /*verilator no_inline_task*/
   logic [66:0] key = {3'(order.port), order.client_id};
   int unsigned waited = 0;
   while (!rate_handles.exists(
@@ -511,6 +523,7 @@ endtask
 // New orders on the ports of a mask at once, returned in sequence order
 task automatic rate_burst(input logic [7:0] ports, input int unsigned per_port,
                           input logic [11:0] account, output audit_record_t records[$]);
+  /*verilator no_inline_task*/
   int unsigned first[PORTS];
   audit_record_t by_sequence[logic [63:0]];
   for (int port = 0; port < PORTS; port++) begin
@@ -555,6 +568,7 @@ function automatic void rate_mixed(input int port, input int unsigned count,
 endfunction
 
 task automatic rate_all_idle();
+  /*verilator no_inline_task*/
   for (int port = 0; port < PORTS; port++) rate_port_idle(port);
 endtask
 
@@ -587,6 +601,7 @@ function automatic void rate_account_at(input bit bank, input logic [11:0] accou
 endfunction
 
 task automatic rate_settle();
+  /*verilator no_inline_task*/
   int unsigned waited = 0;
   for (int port = 0; port < PORTS; port++) begin
     while (rate_audit_of[port].size() < rate_sent[port].size()) begin
@@ -599,6 +614,7 @@ endtask
 
 // Every strategy decision of the test against the virtual-scheduling rule
 task automatic rate_replay();
+  /*verilator no_inline_task*/
   rate_txn_t by_sequence[logic [63:0]];
   logic [63:0] session_tat[PORTS];
   logic [31:0] session_interval[PORTS];
@@ -715,26 +731,31 @@ initial begin
 end
 
 task automatic rate_service(input int request);
+  /*verilator no_inline_task*/
   rate_request = request;
   wait (rate_request == 0);
 endtask
 
 // Standard tables and the rate entries, committed, venues silent
 task automatic rate_install();
+  /*verilator no_inline_task*/
   rate_service(RATE_REQUEST_INSTALL);
 endtask
 
 task automatic rate_load_shadow();
+  /*verilator no_inline_task*/
   rate_service(RATE_REQUEST_LOAD);
 endtask
 
 // Replay, then the exposure of every account the test used
 task automatic rate_finish();
+  /*verilator no_inline_task*/
   rate_service(RATE_REQUEST_FINISH);
 endtask
 
 // TESTS
 task automatic test_rate_burst_edge();
+  /*verilator no_inline_task*/
   audit_record_t records[$];
   audit_record_t record;
   int unsigned numbers[5];
@@ -805,6 +826,7 @@ endtask
 
 // Rates of 1 and 1,000,000 orders per second, bursts of 1 and 65,535
 task automatic test_rate_extremes();
+  /*verilator no_inline_task*/
   logic [31:0] slow = rate_interval_of(1);
   logic [31:0] fast = rate_interval_of(1_000_000);
   audit_record_t records[$];
@@ -879,6 +901,7 @@ endtask
 
 // Bank A allows I = 1,000 and B = 2, bank B I = 50 and B = 40
 task automatic test_rate_commit();
+  /*verilator no_inline_task*/
   audit_record_t records[$];
   audit_record_t filled[$];
   bit bank_a;
@@ -947,6 +970,7 @@ endtask
 
 // One account from every session, one transaction per cycle
 task automatic test_rate_same_account();
+  /*verilator no_inline_task*/
   audit_record_t records[$];
   rate_defaults();
   rate_set(RATE_TIGHT_ACCOUNT, 32'd2, 16'd1);
@@ -979,6 +1003,7 @@ endtask
 
 // Account bucket I = 1,500 and B = 3, long limit 50
 task automatic test_rate_replace_cancel();
+  /*verilator no_inline_task*/
   rate_item_t orders[4];
   audit_record_t record;
   longint first;
@@ -1048,6 +1073,7 @@ endtask
 
 // Query results read back and checked against the model
 task automatic rate_query_collect(output query_result_t seen, output logic [63:0] sequence_number);
+  /*verilator no_inline_task*/
   logic [31:0] status;
   int unsigned waited = 0;
   do u_host.read_ok(REG_QUERY_STATUS, status); while (status[0]);
@@ -1068,6 +1094,7 @@ endtask
 
 // Second start while busy, with a new key written in between
 task automatic rate_query_busy_start();
+  /*verilator no_inline_task*/
   logic [31:0] status_before;
   logic [31:0] status_after;
   query_result_t seen;
@@ -1098,6 +1125,7 @@ endtask
 
 // COMMIT and QUERY_START writes a few cycles apart, either order
 task automatic rate_query_commit(input bit commit_first, input int unsigned gap);
+  /*verilator no_inline_task*/
   logic [31:0] status;
   query_result_t seen;
   logic [63:0] sequence_number;
@@ -1126,6 +1154,7 @@ endtask
 
 // Account 48 is in group and firm 48 in one bank and 49 in the other
 task automatic test_query_exposure();
+  /*verilator no_inline_task*/
   audit_record_t record;
   rate_defaults();
   rate_install();

@@ -19,6 +19,7 @@ typedef struct {
 
 // Ring settings have no sequence point, so they are set before bring-up
 task automatic configure_ring_test(input string name);
+  /*verilator no_inline_task*/
   if (name == "ring_reopen") begin
     ring_log2_setting = RING_TEST_LOG2;
     ring_low_water_setting = RING_REOPEN_LOW_WATER;
@@ -34,6 +35,7 @@ function automatic void ring_fail(input string text);
 endfunction
 
 task automatic ring_expect(input logic [11:0] address, input logic [31:0] want, input string what);
+  /*verilator no_inline_task*/
   logic [31:0] value;
   u_host.read_ok(address, value);
   if (value != want) ring_fail($sformatf("%s reads %0d, want %0d", what, value, want));
@@ -41,6 +43,7 @@ endtask
 
 task automatic ring_expect_bit(input logic [11:0] address, input int bit_index, input bit want,
                                input string what);
+  /*verilator no_inline_task*/
   logic [31:0] value;
   u_host.read_ok(address, value);
   if (value[bit_index] != want)
@@ -79,6 +82,7 @@ endfunction
 // closed again on the next claim, a consumer write and a clear reopen it,
 // and a reset starts it afresh.
 task automatic test_ring_reopen();
+  /*verilator no_inline_task*/
   logic [31:0] producer;
   logic [31:0] dropped;
   longint written;
@@ -161,6 +165,7 @@ endtask
 bit ring_traffic_done;
 
 task automatic ring_consumer(output int unsigned closed_seen, output int unsigned clears);
+  /*verilator no_inline_task*/
   closed_seen = 0;
   clears = 0;
   while (!ring_traffic_done) begin
@@ -178,6 +183,7 @@ task automatic ring_consumer(output int unsigned closed_seen, output int unsigne
 endtask
 
 task automatic set_idle_max(input int unsigned cycles);
+  /*verilator no_inline_task*/
   g_strategy[0].u_strategy.idle_max = cycles;
   g_strategy[1].u_strategy.idle_max = cycles;
   g_strategy[2].u_strategy.idle_max = cycles;
@@ -189,6 +195,7 @@ task automatic set_idle_max(input int unsigned cycles);
 endtask
 
 task automatic test_ring_full_traffic();
+  /*verilator no_inline_task*/
   int unsigned closed_seen;
   int unsigned clears;
   int unsigned cancels_closed = 0;
@@ -377,6 +384,7 @@ end
 task automatic clear_and_read(input logic [11:0] address, input int unsigned delay,
                               output int offset, output logic [31:0] value,
                               output clear_read_t read);
+  /*verilator no_inline_task*/
   u_host.write_ok(REG_FAIL_CLOSED, 32'd1);
   wait_cycles(delay);
   u_host.read_ok(address, value);
@@ -508,6 +516,7 @@ function automatic string response_profile();
 endfunction
 
 task automatic fail_closed_streams();
+  /*verilator no_inline_task*/
   fork
     while (!clear_streams_done) g_strategy[0].u_strategy.traffic_new(4);
     while (!clear_streams_done) g_strategy[1].u_strategy.traffic_new(4);
@@ -521,6 +530,7 @@ task automatic fail_closed_streams();
 endtask
 
 task automatic test_fail_closed_clear();
+  /*verilator no_inline_task*/
   bit quiet_values[int];
   bit status_values[int];
   bit traffic_values[int];
@@ -756,6 +766,7 @@ always @(posedge clk) begin
 end
 
 task automatic edge_stream(input int port, input int unsigned records);
+  /*verilator no_inline_task*/
   for (int unsigned number = 0; number < records; number++) begin
     case (port)
       0:
@@ -789,6 +800,7 @@ endtask
 // Drop in the cycle that puts the decision of the session's next order at
 // the offset, taking its sequencing two cycles after its last beat
 task automatic edge_link_drop(input int offset);
+  /*verilator no_inline_task*/
   logic [63:0] last_beat = g_strategy[EDGE_LINK_PORT].u_strategy.u_source.last_beat_cycle;
   longint drop_cycle;
   while (g_strategy[EDGE_LINK_PORT].u_strategy.u_source.last_beat_cycle == last_beat) begin
@@ -806,6 +818,7 @@ task automatic edge_link_drop(input int offset);
 endtask
 
 task automatic edge_kill(input logic [1:0] level, input logic [11:0] index);
+  /*verilator no_inline_task*/
   u_host.write_ok(REG_KILL, {15'd0, 1'b1, 2'd0, level, index});
   wait_cycles(60);
   u_host.write_ok(REG_KILL, {15'd0, 1'b0, 2'd0, level, index});
@@ -823,6 +836,7 @@ function automatic bit edge_in_scope(input edge_event_t item, input int port);
 endfunction
 
 task automatic test_kill_edge();
+  /*verilator no_inline_task*/
   int unsigned kill_hits[EDGE_LAST_OFFSET-EDGE_FIRST_OFFSET+1] = '{default: 0};
   int unsigned link_hits[EDGE_LAST_OFFSET-EDGE_FIRST_OFFSET+1] = '{default: 0};
   int unsigned checked = 0;
@@ -927,6 +941,7 @@ endtask
 // Records sent back to back, each call made at a falling edge, while the
 // response port stalls so that TREADY of the strategy port comes and goes.
 task automatic test_source_negedge();
+  /*verilator no_inline_task*/
   logic [63:0] first_client;
   for (int venue = 0; venue < VENUES; venue++) set_answering(venue, 1'b0);
   g_strategy[2].u_strategy.u_responses.stall_percent = 85;
@@ -964,6 +979,7 @@ endtask
 // its key would be paired with the next query, which has a position entry
 // where the ignored key has none.
 task automatic test_query_busy_start();
+  /*verilator no_inline_task*/
   logic [31:0] status_before;
   logic [31:0] status_after;
   query_result_t seen;

@@ -112,6 +112,7 @@ always @(posedge clk) begin
 end
 
 task automatic target_clear_monitors();
+  /*verilator no_inline_task*/
   target_audit.delete();
   for (int source = 0; source < 32; source++) target_audit_of[source].delete();
   for (int source = 0; source < TARGET_SOURCES; source++) target_ingress_done[source].delete();
@@ -323,6 +324,7 @@ end
 
 // Records queued back to back leave without a gap between them
 task automatic target_send(input int source, input ingress_record_t record, input bit wait_done);
+  /*verilator no_inline_task*/
   int unsigned ticket = target_send_posted[source]++;
   target_send_queue[source].push_back(record);
   if (!wait_done) return;
@@ -330,22 +332,26 @@ task automatic target_send(input int source, input ingress_record_t record, inpu
 endtask
 
 task automatic target_strategy_send(input int port, input ingress_record_t record);
+  /*verilator no_inline_task*/
   target_sent[port].push_back(record);
   target_send(port, record, 1'b1);
 endtask
 
 task automatic target_strategy_queue(input int port, input ingress_record_t record);
+  /*verilator no_inline_task*/
   target_sent[port].push_back(record);
   target_send(port, record, 1'b0);
 endtask
 
 task automatic target_wait_sent();
+  /*verilator no_inline_task*/
   for (int source = 0; source < TARGET_SOURCES; source++) begin
     while (target_send_finished[source] < target_send_posted[source]) @(negedge clk);
   end
 endtask
 
 task automatic target_report_send(input int venue, input ingress_record_t record);
+  /*verilator no_inline_task*/
   target_send(PORTS + venue, record, 1'b1);
 endtask
 
@@ -371,6 +377,7 @@ function automatic void target_load(input logic [31:0] base, input int unsigned 
 endfunction
 
 task automatic target_flush_loads();
+  /*verilator no_inline_task*/
   while (target_entries.size() > 0) begin
     target_entry_t entry = target_entries.pop_front();
     logic [63:0] words[$];
@@ -380,6 +387,7 @@ task automatic target_flush_loads();
 endtask
 
 task automatic target_commit();
+  /*verilator no_inline_task*/
   target_flush_loads();
   commit();
 endtask
@@ -387,6 +395,7 @@ endtask
 // The bank behind the shadow is undefined after reset, so a test that commits
 // first loads the base tables there (tick table 0, levels 0 to 15 and the rest).
 task automatic target_base_tables();
+  /*verilator no_inline_task*/
   load_tables(shadow_bank);
 endtask
 
@@ -496,6 +505,7 @@ endfunction
 
 // Answers with acks only, quickly, so that a cancel ends its order soon
 task automatic target_quick_acks(input int venue);
+  /*verilator no_inline_task*/
   case (venue)
     0: begin
       g_venue[0].u_venue.fill_percent = 0;
@@ -522,6 +532,7 @@ task automatic target_quick_acks(input int venue);
 endtask
 
 task automatic target_answering(input bit answering);
+  /*verilator no_inline_task*/
   for (int venue = 0; venue < VENUES; venue++) set_answering(venue, answering);
 endtask
 
@@ -638,20 +649,24 @@ endfunction
 
 // Entries go to the shadow bank, the model hears of them through the loader
 task automatic target_put_instrument(input int unsigned index, input target_instrument_t setting);
+  /*verilator no_inline_task*/
   target_load(LOAD_INSTRUMENTS, index, 8, words16_t'(target_instrument_words(setting)));
 endtask
 
 task automatic target_put_account(input int unsigned index, input target_account_t setting);
+  /*verilator no_inline_task*/
   target_load(LOAD_ACCOUNTS, index, 16, target_account_words(setting));
 endtask
 
 task automatic target_put_level(input logic [31:0] base, input int unsigned index,
                                 input words8_t words);
+  /*verilator no_inline_task*/
   target_load(base, index, 8, words16_t'(words));
 endtask
 
 // Plain accounts in bursts of 16 entries
 task automatic target_put_account_block(input int unsigned first, input int unsigned count);
+  /*verilator no_inline_task*/
   for (int unsigned start = first; start < first + count; start += 16) begin
     logic [63:0] words[$];
     logic [1:0] response;
@@ -675,6 +690,7 @@ endtask
 
 // Plain instruments in bursts of 32 entries
 task automatic target_put_instrument_block(input int unsigned first, input int unsigned count);
+  /*verilator no_inline_task*/
   words8_t packed_words = target_instrument_words(target_plain_instrument());
   for (int unsigned start = first; start < first + count; start += 32) begin
     logic [63:0] words[$];
@@ -712,6 +728,7 @@ function automatic logic [63:0] target_next_sequence();
 endfunction
 
 task automatic target_fail(input string text);
+  /*verilator no_inline_task*/
   $error("%s", text);
   scoreboard.failures++;
 endtask
@@ -719,6 +736,7 @@ endtask
 // One record on an idle port, with the reason it comes back with and its latency
 task automatic target_decide(input int port, input ingress_record_t record, input logic [7:0] want,
                              input string label, output longint latency);
+  /*verilator no_inline_task*/
   header_t header = record.beats[0];
   int venue = int'(header.venue);
   int unsigned responses_before = target_responses_seen(port);
@@ -769,6 +787,7 @@ endfunction
 
 // Wait until every record sent has been decided and every output compared
 task automatic target_settle(input int unsigned limit);
+  /*verilator no_inline_task*/
   int unsigned quiet = 0;
   int unsigned waited = 0;
   while (quiet < 100 && waited < limit) begin
@@ -795,6 +814,7 @@ endtask
 // Audit record of the n-th transaction of a source since the monitors were cleared
 task automatic target_outcome_of(input int source, input int unsigned number,
                                  output audit_record_t record, output bit found);
+  /*verilator no_inline_task*/
   record = '0;
   for (int waited = 0; waited < 5000 && target_audit_of[source].size() <= number; waited++) begin
     @(posedge clk);
@@ -815,6 +835,7 @@ typedef struct {
 } target_key_t;
 
 task automatic target_line_port(input int port, input target_key_t keys[$]);
+  /*verilator no_inline_task*/
   for (int index = port; index < keys.size(); index += PORTS) begin
     target_strategy_queue(port, target_order(
                           3'(target_random(
@@ -837,6 +858,7 @@ task automatic target_line_port(input int port, input target_key_t keys[$]);
 endtask
 
 task automatic test_line_rate();
+  /*verilator no_inline_task*/
   target_key_t keys[$];
   target_key_t key;
   target_key_t previous_key;
@@ -1014,6 +1036,7 @@ localparam int unsigned TARGET_TICK_TABLE = 21;
 localparam logic [39:0] TARGET_QUANTITY_MAX = '1;
 
 task automatic target_open_levels();
+  /*verilator no_inline_task*/
   target_account_t account;
   target_put_level(LOAD_GROUPS, TARGET_OPEN_LEVEL, target_level_words('1, '1, '1));
   target_put_level(LOAD_FIRMS, TARGET_OPEN_LEVEL, target_level_words('1, '1, '1));
@@ -1060,6 +1083,7 @@ endfunction
 
 // Each case alone on an idle gate, in the order added
 task automatic target_run_cases(input int port);
+  /*verilator no_inline_task*/
   while (target_cases.size() > 0) begin
     target_case_t item = target_cases.pop_front();
     longint latency;
@@ -1070,6 +1094,7 @@ task automatic target_run_cases(input int port);
 endtask
 
 task automatic test_latency_sweep();
+  /*verilator no_inline_task*/
   localparam int PORT = 2;
   logic [63:0] edge_price;
   logic [255:0] edge_divisor;
@@ -1254,6 +1279,7 @@ typedef struct {
 localparam int TARGET_LINK_DROP = 4;
 
 task automatic target_kill_port(input int port, input int unsigned records);
+  /*verilator no_inline_task*/
   ingress_record_t orders[$];
   for (int unsigned number = 0; number < records; number++) begin
     if (number % 4 == 3 && orders.size() >= 6) begin
@@ -1276,6 +1302,7 @@ endtask
 
 task automatic target_kill_event(input string name, input int kind, input int unsigned index,
                                  inout target_event_t events[$]);
+  /*verilator no_inline_task*/
   target_event_t item;
   item.name  = name;
   item.kind  = kind;
@@ -1313,6 +1340,7 @@ function automatic bit target_in_scope(input target_event_t item, input audit_re
 endfunction
 
 task automatic test_kill_bound();
+  /*verilator no_inline_task*/
   target_event_t events[$];
   int unsigned taken[PORTS];
   longint first_blocked[$];
@@ -1435,6 +1463,7 @@ endtask
 
 // COMMIT WITHOUT A LOST CYCLE
 task automatic target_commit_port(input int port, input int unsigned records);
+  /*verilator no_inline_task*/
   for (int unsigned number = 0; number < records; number++) begin
     target_strategy_queue(port, target_order(
                           3'((number + port) % VENUES),
@@ -1451,6 +1480,7 @@ task automatic target_commit_port(input int port, input int unsigned records);
 endtask
 
 task automatic test_commit_no_gap();
+  /*verilator no_inline_task*/
   target_account_t account;
   logic [63:0] commit_sequence;
   logic [63:0] first_sequence;
@@ -1577,6 +1607,7 @@ function automatic void target_notional_case(input int exponent_slot, input logi
 endfunction
 
 task automatic test_notional_edge();
+  /*verilator no_inline_task*/
   logic [63:0] edge_price;
   logic [255:0] divisor;
   int unsigned overflow = 0;
@@ -1809,6 +1840,7 @@ localparam logic [47:0] TARGET_INDEX_UPPER = 48'h5500_0000_0000;
 
 task automatic target_wait_canceled(input logic [2:0] venue, input logic [63:0] after,
                                     output bit found);
+  /*verilator no_inline_task*/
   int source = int'(SOURCE_REPORT_BASE) + int'(venue);
   int unsigned checked = 0;
   found = 1'b0;
@@ -1823,6 +1855,7 @@ endtask
 
 // Every planned order is accepted, in plan order, on one port
 task automatic target_send_plan(input int port, input ingress_record_t orders[$]);
+  /*verilator no_inline_task*/
   audit_record_t record;
   bit found;
   int unsigned base = target_sent[port].size();
@@ -1841,6 +1874,7 @@ task automatic target_send_plan(input int port, input ingress_record_t orders[$]
 endtask
 
 task automatic test_bucket_full_release();
+  /*verilator no_inline_task*/
   bit accounts_done[int];
   bit instruments_done[int];
   ingress_record_t orders[$];
@@ -2048,8 +2082,9 @@ longint target_stale_lag = 0;
 // At 2.604 ns a cycle the age steps by 2 or 3 ns, so an exact age is met only
 // for some phases of the feed update, and each attempt starts one to four
 // cycles later than the one before to move the phase.
-task automatic target_stale_case(input logic [15:0] instrument, input logic [63:0] reference,
+task automatic target_stale_case(input logic [15:0] instrument, input logic [63:0] ref_price,
                                  input int unsigned past, output bit covered);
+  /*verilator no_inline_task*/
   covered = 1'b0;
   for (int attempt = 0; attempt < 24 && !covered; attempt++) begin
     longint now;
@@ -2061,7 +2096,7 @@ task automatic target_stale_case(input logic [15:0] instrument, input logic [63:
     logic [63:0] age;
     logic [7:0] want;
     repeat (1 + attempt % 4) @(negedge clk);
-    u_feed.update(instrument, reference);
+    u_feed.update(instrument, ref_price);
     @(negedge clk);
     arrival = target_feed_ptp;
     now = longint'(cycle_now);
@@ -2077,7 +2112,7 @@ task automatic target_stale_case(input logic [15:0] instrument, input logic [63:
     @(posedge clk);
     number = target_sent[TARGET_EDGE_PORT].size();
     target_strategy_send(TARGET_EDGE_PORT, target_order(
-                         3'd5, instrument, 12'd0, 1'b0, reference, 40'd1, target_client_id()));
+                         3'd5, instrument, 12'd0, 1'b0, ref_price, 40'd1, target_client_id()));
     target_outcome_of(TARGET_EDGE_PORT, number, record, found);
     if (!found) begin
       target_fail("stale_edge: order never decided");
@@ -2087,7 +2122,7 @@ task automatic target_stale_case(input logic [15:0] instrument, input logic [63:
     age  = record.ptp - arrival;
     want = (age > 64'(TARGET_STALE_THRESHOLD)) ? REASON_STALE : REASON_ACCEPTED;
     $display("stale_edge: reference %0d, age %0d ns at threshold %0d, reason %0d",
-             $signed(reference), age, TARGET_STALE_THRESHOLD, record.info.outcome);
+             $signed(ref_price), age, TARGET_STALE_THRESHOLD, record.info.outcome);
     if (record.info.outcome != want) begin
       target_fail(
           $sformatf(
@@ -2111,6 +2146,7 @@ function automatic void target_collar_case(
 endfunction
 
 task automatic test_stale_edge();
+  /*verilator no_inline_task*/
   target_instrument_t setting;
   logic [63:0] references[2] = '{TARGET_WIDE_REFERENCE, -TARGET_WIDE_REFERENCE};
   logic [63:0] narrow[2] = '{REFERENCE, -REFERENCE};
@@ -2241,6 +2277,7 @@ end
 
 // New orders and cancels of earlier ones, queued on every port
 task automatic target_port_traffic(input int unsigned per_port);
+  /*verilator no_inline_task*/
   for (int port = 0; port < PORTS; port++) begin
     ingress_record_t orders[$];
     for (int unsigned number = 0; number < per_port; number++) begin
@@ -2279,6 +2316,7 @@ endtask
 // Queued records are dropped. A record that is half sent goes on after the
 // sweep, and its remaining beats are the first transfer of its port.
 task automatic target_drop_queued();
+  /*verilator no_inline_task*/
   for (int source = 0; source < TARGET_SOURCES; source++) begin
     bit busy = (source < PORTS) ? target_strategy_busy(source) : target_report_busy(source - PORTS);
     target_send_queue[source].delete();
@@ -2287,10 +2325,12 @@ task automatic target_drop_queued();
 endtask
 
 task automatic target_feed_traffic();
+  /*verilator no_inline_task*/
   forever u_feed.update(16'(target_random(8)), REFERENCE + 64'(target_random(3)));
 endtask
 
 task automatic target_host_traffic();
+  /*verilator no_inline_task*/
   logic [31:0] value;
   forever begin
     u_host.read_ok(REG_STATUS, value);
@@ -2300,6 +2340,7 @@ task automatic target_host_traffic();
 endtask
 
 task automatic target_load_traffic();
+  /*verilator no_inline_task*/
   logic [63:0] words[$];
   words = '{64'd1_000_000, '1, 64'hFFFF_FFFF, '1, 64'hFFFF_FFFF, 64'd0, 64'd0, 64'd0};
   forever begin
@@ -2310,6 +2351,7 @@ endtask
 
 // Every master of the testbench drops its valid
 task automatic target_idle_masters();
+  /*verilator no_inline_task*/
   u_feed.feed_valid <= 1'b0;
   u_host.awvalid <= 1'b0;
   u_host.wvalid <= 1'b0;
@@ -2326,6 +2368,7 @@ task automatic target_idle_masters();
 endtask
 
 task automatic target_first_order_if_idle(input int port);
+  /*verilator no_inline_task*/
   if (!target_strategy_busy(port)) begin
     target_strategy_send(port, target_order(
                          3'(port), 16'd1, 12'd1, 1'b0, REFERENCE, 40'd1, target_client_id()));
@@ -2333,6 +2376,7 @@ task automatic target_first_order_if_idle(input int port);
 endtask
 
 task automatic target_report_if_idle(input int venue);
+  /*verilator no_inline_task*/
   ingress_record_t record = report_record(
       TYPE_ACK, 16'd1, 12'd1, handle_word(17'(100 + venue), 16'd0, 16'd0), '0, '0, 64'(venue)
   );
@@ -2344,6 +2388,7 @@ endtask
 // themselves, alongside the write the model is serving.
 task automatic target_host_read_now(input logic [11:0] address, output logic [31:0] data,
                                     output logic [1:0] response);
+  /*verilator no_inline_task*/
   @(negedge clk);
   u_host.araddr  = address;
   u_host.arvalid = 1'b1;
@@ -2360,6 +2405,7 @@ endtask
 
 task automatic target_load_read_now(input logic [31:0] address, input int unsigned beats,
                                     output logic [63:0] words[$], output logic [1:0] response);
+  /*verilator no_inline_task*/
   logic [3:0] id = u_load.next_id++;
   words.delete();
   response = 2'b00;
@@ -2402,6 +2448,7 @@ function automatic target_register_t target_register(input logic [11:0] address,
 endfunction
 
 task automatic target_check_registers(input target_register_t registers[$]);
+  /*verilator no_inline_task*/
   foreach (registers[number]) begin
     logic [31:0] value;
     u_host.read_ok(registers[number].address, value);
@@ -2417,6 +2464,7 @@ task automatic target_check_registers(input target_register_t registers[$]);
 endtask
 
 task automatic target_reset_round(input int round);
+  /*verilator no_inline_task*/
   target_register_t registers[$];
   logic [31:0] value;
   bit all_mid = 1'b0;
@@ -2579,5 +2627,6 @@ task automatic target_reset_round(input int round);
 endtask
 
 task automatic test_reset_ports();
+  /*verilator no_inline_task*/
   for (int round = 0; round < 2; round++) target_reset_round(round);
 endtask

@@ -16,6 +16,7 @@ int unsigned queries_checked;
 
 // Ring settings have no sequence point, so they are written before the gate opens
 task automatic configure_test(input string name);
+  /*verilator no_inline_task*/
   if (name == "audit_ring") begin
     ring_log2_setting = 7;
     ring_low_water_setting = 32'd16;
@@ -35,6 +36,7 @@ endfunction
 
 // No port may take a transfer during reset either
 task automatic reset_gate();
+  /*verilator no_inline_task*/
   rst_n <= 1'b0;
   repeat (4) begin
     @(posedge clk);
@@ -53,6 +55,7 @@ task automatic reset_gate();
 endtask
 
 task automatic idle_strategy(input int port);
+  /*verilator no_inline_task*/
   case (port)
     0: g_strategy[0].u_strategy.u_source.idle();
     1: g_strategy[1].u_strategy.u_source.idle();
@@ -66,6 +69,7 @@ task automatic idle_strategy(input int port);
 endtask
 
 task automatic wait_cycles(input int unsigned cycles);
+  /*verilator no_inline_task*/
   repeat (cycles) @(posedge clk);
 endtask
 
@@ -98,6 +102,7 @@ endfunction
 
 task automatic load_tick_band(input bit bank, input int unsigned entry, input logic [63:0] floor,
                               input logic [63:0] size);
+  /*verilator no_inline_task*/
   logic [63:0] words[$];
   logic [5:0] shift;
   logic [63:0] inverse;
@@ -109,6 +114,7 @@ endtask
 
 // Instruments, tick tables, accounts, groups and firms used by the tests
 task automatic load_tables(input bit bank);
+  /*verilator no_inline_task*/
   logic [63:0] words[$];
   for (int index = 0; index < TABLE_ENTRIES; index++) begin
     words = '{
@@ -180,6 +186,7 @@ endtask
 
 // Entries 16 to 23: one unusual setting each
 task automatic load_mixed_tables(input bit bank);
+  /*verilator no_inline_task*/
   logic [63:0] words[$];
   logic [63:0] level[$];
 
@@ -275,6 +282,7 @@ task automatic load_mixed_tables(input bit bank);
 endtask
 
 task automatic commit();
+  /*verilator no_inline_task*/
   logic [31:0] status;
   u_host.write_ok(REG_COMMIT, 32'd1);
   do u_host.read_ok(REG_STATUS, status); while (status[STATUS_COMMIT_BUSY]);
@@ -282,6 +290,7 @@ task automatic commit();
 endtask
 
 task automatic bring_up();
+  /*verilator no_inline_task*/
   logic [31:0] value;
   while (cycle_now < 64'(INIT_CYCLES)) @(posedge clk);
   note("bring-up");
@@ -314,6 +323,7 @@ task automatic bring_up();
 endtask
 
 task automatic set_answering(input int venue, input bit answering);
+  /*verilator no_inline_task*/
   case (venue)
     0: g_venue[0].u_venue.answering = answering;
     1: g_venue[1].u_venue.answering = answering;
@@ -335,6 +345,7 @@ endfunction
 
 // Host keeps the ring drained so that it never fills by accident
 task automatic consume_ring();
+  /*verilator no_inline_task*/
   logic [31:0] producer;
   u_host.read_ok(REG_RING_PRODUCER, producer);
   u_host.write_ok(REG_RING_CONSUMER, producer);
@@ -342,6 +353,7 @@ endtask
 
 // EXPOSURE QUERY
 task automatic exposure_query(input logic [11:0] account, input logic [15:0] instrument);
+  /*verilator no_inline_task*/
   logic [31:0] status;
   logic [63:0] sequence_number;
   query_result_t seen;
@@ -367,6 +379,7 @@ endtask
 
 // Every output drained and every report answered
 task automatic drain();
+  /*verilator no_inline_task*/
   logic [63:0] commit_sequence;
   int unsigned quiet = 0;
   int unsigned waited = 0;
@@ -405,6 +418,7 @@ endtask
 
 // TESTS
 task automatic test_smoke();
+  /*verilator no_inline_task*/
   g_strategy[0].u_strategy.new_order(3'd0, 16'd1, 12'd1, 1'b0, REFERENCE, 40'd10);
   g_strategy[1].u_strategy.new_order(3'd1, 16'd1, 12'd1, 1'b1, REFERENCE, 40'd5);
   g_strategy[2].u_strategy.new_order(3'd2, 16'd2, 12'd2, 1'b0, REFERENCE + 64'd1, 40'd0);
@@ -416,6 +430,7 @@ endtask
 
 // A lone record reaches its output port 26 cycles after its last beat
 task automatic test_latency();
+  /*verilator no_inline_task*/
   longint last_beat;
   int unsigned count_before;
   ingress_record_t duplicate;
@@ -458,6 +473,7 @@ endtask
 
 // Eight ports streaming: one transaction every cycle in the steady part
 task automatic test_throughput();
+  /*verilator no_inline_task*/
   logic [63:0] cycles[logic [63:0]];
   logic [63:0] first;
   int unsigned count = 0;
@@ -492,6 +508,7 @@ endtask
 
 // Random TREADY on every output, gaps on every input
 task automatic set_stalls(input int unsigned percent);
+  /*verilator no_inline_task*/
   g_venue[0].u_venue.u_sink.stall_percent = percent;
   g_strategy[0].u_strategy.u_responses.stall_percent = percent;
   g_strategy[0].u_strategy.u_source.gap_percent = percent;
@@ -521,6 +538,7 @@ endtask
 
 // Venue and strategy behaviour of the random test
 task automatic set_random_traffic(input bit enable);
+  /*verilator no_inline_task*/
   int unsigned malformed = enable ? 3 : 0;
   int unsigned odd = enable ? 5 : 0;
   int unsigned overfill = enable ? 2 : 0;
@@ -569,6 +587,7 @@ endtask
 
 // One random outside event or host action
 task automatic random_event(inout logic [31:0] kills[$]);
+  /*verilator no_inline_task*/
   case ($urandom % 10)
     0: begin
       int unsigned pick = $urandom % (TABLE_ENTRIES / 2 + MIXED_ENTRIES);
@@ -614,6 +633,7 @@ endtask
 
 // Mixed traffic with outside events in between
 task automatic test_random();
+  /*verilator no_inline_task*/
   logic [31:0] kills[$];
   set_stalls(20);
   set_random_traffic(1'b1);
@@ -651,6 +671,7 @@ endtask
 
 // Kill raised and cleared while orders stream through the pipeline
 task automatic test_kill_pipeline();
+  /*verilator no_inline_task*/
   fork
     g_strategy[0].u_strategy.traffic_new(200);
     g_strategy[3].u_strategy.traffic_new(200);
@@ -674,6 +695,7 @@ endtask
 
 // Ring of 128 records with low water 16 and no consumer, then reopened
 task automatic test_audit_ring();
+  /*verilator no_inline_task*/
   logic [31:0] value;
   for (int venue = 0; venue < VENUES; venue++) set_answering(venue, 1'b0);
   fork
@@ -694,6 +716,7 @@ endtask
 
 // Reset in the middle of traffic, then an order in the first cycle after the sweep
 task automatic test_reset_traffic();
+  /*verilator no_inline_task*/
   for (int venue = 0; venue < VENUES; venue++) set_answering(venue, 1'b0);
   wait_cycles(100);
   fork

@@ -91,16 +91,19 @@ Verilator 5.052, slang and Yosys with `read_slang`.
   wires, and `make synth-units` adds that estimate to its tables.
 
 Unit tests compile their C++ at `-O1`, one file at a time rather than in
-groups (`UNIT_BUILD_FLAGS`). The top build does the same
-(`BUILD_FLAGS_top`), except for the test process of the top-level
-testbench. Verilator copies every call of a clocked task into that one
-function of about half a million lines, which is compiled at `-O0` without
-exception handling (`scripts/unoptimized_large_files.mk`). Where ccache is
-installed, every build of a run shares one cache in `build/ccache`, so the
-Verilator runtime is compiled once and a mutant build recompiles only the
-files its change touches. The RAM wrapper test is built twice, with the
-macro tiling (`ram`) and with every array behavioural (`ram_flat`), and
-both builds are checked against the same model.
+groups (`UNIT_BUILD_FLAGS`), and so does the top build (`BUILD_FLAGS_top`).
+Every task of the top-level testbench carries Verilator's `no_inline_task`
+metacomment, because Verilator otherwise copies every call of a task into
+its caller and the test process grew to one C++ function of about half a
+million lines. A new task there needs the metacomment as well, and none of
+its arguments or variables may be named after a C++ keyword, which
+Verilator refuses in a task it does not inline (`SYMRSVDWORD`). Where
+ccache is installed, every build of a run shares one cache in
+`build/ccache`, so the Verilator runtime is compiled once and a mutant
+build recompiles only the files its change touches. The RAM wrapper test
+is built twice, with the macro tiling (`ram`) and with every array
+behavioural (`ram_flat`), and both builds are checked against the same
+model.
 
 ## Features as built
 
@@ -296,8 +299,9 @@ per RAM is in `doc/architecture.rst`.
   those minutes beside the other builds. Built with four jobs and little
   else running it took 7 minutes 51 seconds, 2 minutes of it in Verilator's
   conversion (8.9 GB) and most of the rest in the one large test function,
-  which is compiled at `-O0`. Splitting the test process of the top-level
-  testbench into several functions was proposed and not tried.
+  which was compiled at `-O0`. These figures predate the `no_inline_task`
+  marking of the top-level testbench tasks, and `make ci` has not been timed
+  again since.
 - `make formal` is not part of `make ci`. It took 137 s on a quiet
   machine, but on a loaded machine two proofs reached their 120 s limit.
 - Coverage was measured before the egress and arithmetic rework and was not
