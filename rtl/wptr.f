@@ -1,5 +1,8 @@
 rtl/common/wptr_pkg.sv
 rtl/common/wptr_reset_sync.sv
+rtl/common/wptr_ram_input_register.sv
+rtl/common/wptr_ram_row_select.sv
+rtl/common/wptr_ram_bank_select.sv
 rtl/common/wptr_ram_1r1w.sv
 rtl/common/wptr_ram_1rw.sv
 rtl/common/wptr_fifo.sv

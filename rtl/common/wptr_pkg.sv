@@ -639,4 +639,74 @@ package wptr_pkg;
     open_notional_t firm_open;
   } position_query_t;
 
+  // RAM MAPPING
+  // Map 0 of a RAM wrapper is flops, and maps 1 to RAM_TILE_KINDS are its
+  // macro tiles, largest first. Map 1 sits in the low bits of ram_tiles_t.
+  localparam int unsigned RAM_FLOP_LIMIT_BITS = 4096;
+  localparam int unsigned RAM_PIN_LIMIT = 16;  // macro pins on one copy
+  localparam int unsigned RAM_TILE_KINDS = 3;
+
+  typedef struct packed {
+    int unsigned depth;
+    int unsigned width;
+  } ram_tile_t;
+
+  typedef ram_tile_t [RAM_TILE_KINDS:1] ram_tiles_t;
+
+  function automatic int unsigned ram_ceiling(int unsigned value, int unsigned step);
+    return (value + step - 1) / step;
+  endfunction
+
+  function automatic int unsigned ram_index_width(int unsigned count);
+    return (count > 1) ? $clog2(count) : 1;
+  endfunction
+
+  function automatic int unsigned ram_tile_count(int unsigned depth, int unsigned width,
+                                                 ram_tile_t tile);
+    return ram_ceiling(depth, tile.depth) * ram_ceiling(width, tile.width);
+  endfunction
+
+  function automatic int unsigned ram_tile_waste(int unsigned depth, int unsigned width,
+                                                 ram_tile_t tile);
+    return ram_tile_count(depth, width, tile) * tile.depth * tile.width - depth * width;
+  endfunction
+
+  // Fewest macros wins, then fewest unused bits, then the larger macro.
+  function automatic int unsigned ram_choose_map(int unsigned depth, int unsigned width, bit flat,
+                                                 ram_tiles_t tiles);
+    int unsigned best_map = 1;
+    if (flat || depth * width <= RAM_FLOP_LIMIT_BITS) return 0;
+    for (int unsigned map = 2; map <= RAM_TILE_KINDS; map++) begin
+      int unsigned count = ram_tile_count(depth, width, tiles[map]);
+      int unsigned best_count = ram_tile_count(depth, width, tiles[best_map]);
+      if (count < best_count || (count == best_count && ram_tile_waste(
+              depth, width, tiles[map]
+          ) < ram_tile_waste(
+              depth, width, tiles[best_map]
+          ))) begin
+        best_map = map;
+      end
+    end
+    return best_map;
+  endfunction
+
+  // COPY GROUPS
+  // With the input register, one copy of the address and enables drives at
+  // most RAM_PIN_LIMIT macros, one copy of the write data drives
+  // RAM_PIN_LIMIT rows, and each RAM_PIN_LIMIT bits of read data have their
+  // own row select. Without it, one group covers everything.
+  function automatic int unsigned ram_access_rows(int unsigned rows, int unsigned columns,
+                                                  bit input_register);
+    if (!input_register) return rows;
+    return (columns >= RAM_PIN_LIMIT) ? 1 : RAM_PIN_LIMIT / columns;
+  endfunction
+
+  function automatic int unsigned ram_data_rows(int unsigned rows, bit input_register);
+    return input_register ? RAM_PIN_LIMIT : rows;
+  endfunction
+
+  function automatic int unsigned ram_select_bits(int unsigned width, bit input_register);
+    return input_register ? RAM_PIN_LIMIT : width;
+  endfunction
+
 endpackage

@@ -17,8 +17,6 @@ module wptr_ram_1r1w #(
 );
 
   // MAPPING
-  localparam int unsigned FLOP_LIMIT_BITS = 4096;
-
   // Simulation builds of large units define WPTR_SIM_FLAT_RAM to keep every
   // array behavioural, because thousands of macro models take long to build.
   // The macro tiling itself is covered by the RAM wrapper tests.
@@ -32,41 +30,12 @@ module wptr_ram_1r1w #(
   localparam int unsigned MAP_RF_128X64 = 1;
   localparam int unsigned MAP_RF_64X64 = 2;
   localparam int unsigned MAP_RF_32X46 = 3;
+  localparam wptr_pkg::ram_tile_t TILE_RF_128X64 = '{depth: 128, width: 64};
+  localparam wptr_pkg::ram_tile_t TILE_RF_64X64 = '{depth: 64, width: 64};
+  localparam wptr_pkg::ram_tile_t TILE_RF_32X46 = '{depth: 32, width: 46};
+  localparam wptr_pkg::ram_tiles_t TILES = {TILE_RF_32X46, TILE_RF_64X64, TILE_RF_128X64};
 
-  function automatic int unsigned tile_count(int unsigned tile_depth, int unsigned tile_width);
-    return ((DEPTH + tile_depth - 1) / tile_depth) * ((WIDTH + tile_width - 1) / tile_width);
-  endfunction
-
-  function automatic int unsigned tile_waste(int unsigned tile_depth, int unsigned tile_width);
-    return tile_count(tile_depth, tile_width) * tile_depth * tile_width - DEPTH * WIDTH;
-  endfunction
-
-  function automatic bit beats(int unsigned tile_depth, int unsigned tile_width,
-                               int unsigned best_count, int unsigned best_waste);
-    int unsigned candidate_count = tile_count(tile_depth, tile_width);
-    int unsigned candidate_waste = tile_waste(tile_depth, tile_width);
-    return candidate_count < best_count ||
-        (candidate_count == best_count && candidate_waste < best_waste);
-  endfunction
-
-  // Fewest macros wins, then fewest unused bits, then the larger macro.
-  function automatic int unsigned choose_map();
-    int unsigned best_map = MAP_RF_128X64;
-    int unsigned best_count = tile_count(128, 64);
-    int unsigned best_waste = tile_waste(128, 64);
-    if (FLAT || DEPTH * WIDTH <= FLOP_LIMIT_BITS) return MAP_FLOPS;
-    if (beats(64, 64, best_count, best_waste)) begin
-      best_map   = MAP_RF_64X64;
-      best_count = tile_count(64, 64);
-      best_waste = tile_waste(64, 64);
-    end
-    if (beats(32, 46, best_count, best_waste)) begin
-      best_map = MAP_RF_32X46;
-    end
-    return best_map;
-  endfunction
-
-  localparam int unsigned MAP = choose_map();
+  localparam int unsigned MAP = wptr_pkg::ram_choose_map(DEPTH, WIDTH, FLAT, TILES);
 
   // ELABORATION CHECKS
   if (READ_LATENCY != 1 && READ_LATENCY != 2) begin : g_bad_latency
@@ -79,78 +48,88 @@ module wptr_ram_1r1w #(
   logic array_read_enable;
   logic [WIDTH-1:0] read_data_s1;
 
+  typedef struct packed {
+    logic                 valid;
+    logic [ADDRESS_W-1:0] address;
+    logic [WIDTH-1:0]     data;
+  } write_request_t;
+
+  write_request_t write_in;
+
+  assign write_in = '{valid: write_enable, address: write_address, data: write_data};
+
   if (MAP == MAP_FLOPS) begin : g_flops
 
-    logic [ADDRESS_W-1:0] array_read_address;
-    logic array_write_enable;
-    logic [ADDRESS_W-1:0] array_write_address;
-    logic [WIDTH-1:0] array_write_data;
+    typedef struct packed {
+      logic                 enable;
+      logic [ADDRESS_W-1:0] address;
+    } read_request_t;
 
-    if (INPUT_REGISTER) begin : g_input_register
-      always_ff @(posedge clk) begin
-        array_read_enable <= read_enable;
-        array_read_address <= read_address;
-        array_write_enable <= write_enable;
-        array_write_address <= write_address;
-        array_write_data <= write_data;
-      end
-    end else begin : g_direct
-      assign array_read_enable = read_enable;
-      assign array_read_address = read_address;
-      assign array_write_enable = write_enable;
-      assign array_write_address = write_address;
-      assign array_write_data = write_data;
-    end
+    read_request_t  read_in;
+    read_request_t  array_read;
+    write_request_t array_write;
+
+    assign read_in = '{enable: read_enable, address: read_address};
+
+    wptr_ram_input_register #(
+        .WIDTH($bits(read_request_t)),
+        .REGISTER(INPUT_REGISTER)
+    ) u_read_register (
+        .clk(clk),
+        .load(1'b1),
+        .data_in(read_in),
+        .data_out(array_read)
+    );
+
+    wptr_ram_input_register #(
+        .WIDTH($bits(write_request_t)),
+        .REGISTER(INPUT_REGISTER)
+    ) u_write_register (
+        .clk(clk),
+        .load(1'b1),
+        .data_in(write_in),
+        .data_out(array_write)
+    );
+
+    assign array_read_enable = array_read.enable;
 
     logic [WIDTH-1:0] memory_q[DEPTH];
 
     always_ff @(posedge clk) begin
-      if (array_write_enable) begin
-        memory_q[array_write_address] <= array_write_data;
+      if (array_write.valid) begin
+        memory_q[array_write.address] <= array_write.data;
       end
     end
 
     always_ff @(posedge clk) begin
       if (array_read_enable) begin
-        read_data_s1 <= memory_q[array_read_address];
+        read_data_s1 <= memory_q[array_read.address];
       end
     end
 
   end else begin : g_macros
 
-    localparam int unsigned TILE_DEPTH = (MAP == MAP_RF_128X64) ? 128 :
-        (MAP == MAP_RF_64X64) ? 64 : 32;
-    localparam int unsigned TILE_WIDTH = (MAP == MAP_RF_32X46) ? 46 : 64;
+    localparam int unsigned TILE_DEPTH = TILES[MAP].depth;
+    localparam int unsigned TILE_WIDTH = TILES[MAP].width;
     localparam int unsigned TILE_ADDRESS_W = $clog2(TILE_DEPTH);
-    localparam int unsigned ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
-    localparam int unsigned COLUMNS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
+    localparam int unsigned ROWS = wptr_pkg::ram_ceiling(DEPTH, TILE_DEPTH);
+    localparam int unsigned COLUMNS = wptr_pkg::ram_ceiling(WIDTH, TILE_WIDTH);
     localparam int unsigned PADDED_WIDTH = COLUMNS * TILE_WIDTH;
-    localparam int unsigned BANK_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+    localparam int unsigned BANK_W = wptr_pkg::ram_index_width(ROWS);
     localparam int unsigned WIDE_ADDRESS_W = BANK_W + TILE_ADDRESS_W;
 
     // COPY GROUPS
-    localparam int unsigned PIN_LIMIT = 16;
-    localparam int unsigned ACCESS_ROWS = !INPUT_REGISTER ? ROWS :
-        (COLUMNS >= PIN_LIMIT) ? 1 : PIN_LIMIT / COLUMNS;
-    localparam int unsigned ACCESS_GROUPS = (ROWS + ACCESS_ROWS - 1) / ACCESS_ROWS;
-    localparam int unsigned DATA_ROWS = INPUT_REGISTER ? PIN_LIMIT : ROWS;
-    localparam int unsigned DATA_GROUPS = (ROWS + DATA_ROWS - 1) / DATA_ROWS;
-    localparam int unsigned SELECT_BITS = INPUT_REGISTER ? PIN_LIMIT : PADDED_WIDTH;
-    localparam int unsigned SELECT_GROUPS = (PADDED_WIDTH + SELECT_BITS - 1) / SELECT_BITS;
+    localparam int unsigned ACCESS_ROWS = wptr_pkg::ram_access_rows(ROWS, COLUMNS, INPUT_REGISTER);
+    localparam int unsigned ACCESS_GROUPS = wptr_pkg::ram_ceiling(ROWS, ACCESS_ROWS);
+    localparam int unsigned DATA_ROWS = wptr_pkg::ram_data_rows(ROWS, INPUT_REGISTER);
+    localparam int unsigned DATA_GROUPS = wptr_pkg::ram_ceiling(ROWS, DATA_ROWS);
 
     typedef struct packed {
       logic                      enable;
       logic [WIDE_ADDRESS_W-1:0] address;
     } access_t;
 
-    typedef struct packed {
-      logic                 valid;
-      logic [ADDRESS_W-1:0] address;
-      logic [WIDTH-1:0]     data;
-    } write_request_t;
-
     // READ COPIES
-    // Identical copies would be merged by synthesis, so each copy is kept.
     access_t read_in;
     access_t [ACCESS_GROUPS-1:0] read_copy;
 
@@ -161,14 +140,15 @@ module wptr_ram_1r1w #(
     end
 
     for (genvar group = 0; group < ACCESS_GROUPS; group++) begin : g_read_access
-      if (INPUT_REGISTER) begin : g_register
-        (* keep *)
-        always_ff @(posedge clk) begin
-          read_copy[group] <= read_in;
-        end
-      end else begin : g_direct
-        assign read_copy[group] = read_in;
-      end
+      wptr_ram_input_register #(
+          .WIDTH($bits(access_t)),
+          .REGISTER(INPUT_REGISTER)
+      ) u_copy (
+          .clk(clk),
+          .load(1'b1),
+          .data_in(read_in),
+          .data_out(read_copy[group])
+      );
     end
 
     assign array_read_enable = read_copy[0].enable;
@@ -179,22 +159,17 @@ module wptr_ram_1r1w #(
     // written, because the macro returns an unknown value for a same-word read
     // and write. With the input register as well, the request is registered
     // once before the copies.
-    write_request_t write_in;
     write_request_t write_source;
 
-    assign write_in = '{valid: write_enable, address: write_address, data: write_data};
-
-    if (INPUT_REGISTER && DELAYED_WRITE) begin : g_write_request
-      write_request_t write_request_q;
-
-      always_ff @(posedge clk) begin
-        write_request_q <= write_in;
-      end
-
-      assign write_source = write_request_q;
-    end else begin : g_write_direct
-      assign write_source = write_in;
-    end
+    wptr_ram_input_register #(
+        .WIDTH($bits(write_request_t)),
+        .REGISTER(INPUT_REGISTER && DELAYED_WRITE)
+    ) u_write_request (
+        .clk(clk),
+        .load(1'b1),
+        .data_in(write_in),
+        .data_out(write_source)
+    );
 
     access_t write_source_access;
     logic [PADDED_WIDTH-1:0] write_source_data;
@@ -212,40 +187,52 @@ module wptr_ram_1r1w #(
     // does not fan out to their inputs. Without the input register, the
     // pending register loads its address and data on a write only. It has
     // no reset, so power-up may write one random word, which only touches
-    // contents that are undefined anyway.
+    // contents that are undefined anyway. With neither option the caller must
+    // never read the word written on the same edge.
+    localparam bit WRITE_REGISTER = INPUT_REGISTER || DELAYED_WRITE;
+
+    logic write_load;
     access_t [ACCESS_GROUPS-1:0] write_copy;
     logic [DATA_GROUPS-1:0][PADDED_WIDTH-1:0] write_data_copy;
 
+    assign write_load = INPUT_REGISTER || write_source_access.enable;
+
     for (genvar group = 0; group < ACCESS_GROUPS; group++) begin : g_write_access
-      if (INPUT_REGISTER || DELAYED_WRITE) begin : g_register
-        (* keep *)
-        always_ff @(posedge clk) begin
-          write_copy[group].enable <= write_source_access.enable;
-          if (INPUT_REGISTER || write_source_access.enable) begin
-            write_copy[group].address <= write_source_access.address;
-          end
-        end
-      end else begin : g_direct
-        // The caller must never read the word written on the same edge
-        assign write_copy[group] = write_source_access;
-      end
+      wptr_ram_input_register #(
+          .WIDTH(1),
+          .REGISTER(WRITE_REGISTER)
+      ) u_enable_copy (
+          .clk(clk),
+          .load(1'b1),
+          .data_in(write_source_access.enable),
+          .data_out(write_copy[group].enable)
+      );
+
+      wptr_ram_input_register #(
+          .WIDTH(WIDE_ADDRESS_W),
+          .REGISTER(WRITE_REGISTER)
+      ) u_address_copy (
+          .clk(clk),
+          .load(write_load),
+          .data_in(write_source_access.address),
+          .data_out(write_copy[group].address)
+      );
     end
 
     for (genvar group = 0; group < DATA_GROUPS; group++) begin : g_write_data
-      if (INPUT_REGISTER || DELAYED_WRITE) begin : g_register
-        (* keep *)
-        always_ff @(posedge clk) begin
-          if (INPUT_REGISTER || write_source_access.enable) begin
-            write_data_copy[group] <= write_source_data;
-          end
-        end
-      end else begin : g_direct
-        assign write_data_copy[group] = write_source_data;
-      end
+      wptr_ram_input_register #(
+          .WIDTH(PADDED_WIDTH),
+          .REGISTER(WRITE_REGISTER)
+      ) u_copy (
+          .clk(clk),
+          .load(write_load),
+          .data_in(write_source_data),
+          .data_out(write_data_copy[group])
+      );
     end
 
     // MACRO ARRAY
-    logic [PADDED_WIDTH-1:0] row_read_data[ROWS];
+    logic [ROWS-1:0][PADDED_WIDTH-1:0] row_read_data;
 
     for (genvar row = 0; row < ROWS; row++) begin : g_row
       localparam int unsigned ACCESS_GROUP = row / ACCESS_ROWS;
@@ -290,7 +277,7 @@ module wptr_ram_1r1w #(
               .wdata_in(write_data_copy[DATA_GROUP][column*TILE_WIDTH+:TILE_WIDTH]),
               .wmask_in('1)
           );
-        end else begin : g_rf_32x46
+        end else if (MAP == MAP_RF_32X46) begin : g_rf_32x46
           fakeregfile_32x46 u_macro (
               .rclk(clk),
               .wclk(clk),
@@ -307,27 +294,32 @@ module wptr_ram_1r1w #(
     end
 
     // BANK SELECT
-    // With the input register, each slice of the read data has its own copy
-    // of the row select, loaded from the read copies in turn.
-    logic [PADDED_WIDTH-1:0] bank_read_data;
+    logic [ACCESS_GROUPS-1:0] select_read_enable;
+    logic [ACCESS_GROUPS-1:0][BANK_W-1:0] select_read_bank;
+    logic [ROWS-1:0][WIDTH-1:0] row_used_data;
+    logic [WIDTH-1:0] bank_read_data;
 
-    for (genvar select = 0; select < SELECT_GROUPS; select++) begin : g_select
-      localparam int unsigned SOURCE = select % ACCESS_GROUPS;
-      localparam int unsigned LOW = select * SELECT_BITS;
-      localparam int unsigned SLICE_W =
-          (PADDED_WIDTH - LOW < SELECT_BITS) ? PADDED_WIDTH - LOW : SELECT_BITS;
-
-      logic [BANK_W-1:0] read_bank_s1;
-
-      (* keep *)
-      always_ff @(posedge clk) begin
-        if (read_copy[SOURCE].enable) begin
-          read_bank_s1 <= read_copy[SOURCE].address[WIDE_ADDRESS_W-1:TILE_ADDRESS_W];
-        end
-      end
-
-      assign bank_read_data[LOW+:SLICE_W] = row_read_data[read_bank_s1][LOW+:SLICE_W];
+    for (genvar group = 0; group < ACCESS_GROUPS; group++) begin : g_select_source
+      assign select_read_enable[group] = read_copy[group].enable;
+      assign select_read_bank[group]   = read_copy[group].address[WIDE_ADDRESS_W-1:TILE_ADDRESS_W];
     end
+
+    for (genvar row = 0; row < ROWS; row++) begin : g_row_used
+      assign row_used_data[row] = row_read_data[row][WIDTH-1:0];
+    end
+
+    wptr_ram_bank_select #(
+        .ROWS(ROWS),
+        .WIDTH(WIDTH),
+        .SELECT_BITS(wptr_pkg::ram_select_bits(WIDTH, INPUT_REGISTER)),
+        .SOURCES(ACCESS_GROUPS)
+    ) u_bank_select (
+        .clk(clk),
+        .read_enable(select_read_enable),
+        .read_bank(select_read_bank),
+        .row_read_data(row_used_data),
+        .read_data(bank_read_data)
+    );
 
     // BYPASS
     if (DELAYED_WRITE) begin : g_bypass
@@ -343,14 +335,17 @@ module wptr_ram_1r1w #(
         end
       end
 
-      assign read_data_s1 = bypass_hit_s1 ? bypass_data_s1 : bank_read_data[WIDTH-1:0];
+      assign read_data_s1 = bypass_hit_s1 ? bypass_data_s1 : bank_read_data;
     end else begin : g_no_bypass
-      assign read_data_s1 = bank_read_data[WIDTH-1:0];
+      assign read_data_s1 = bank_read_data;
     end
 
     if (PADDED_WIDTH > WIDTH) begin : g_padding
-      logic unused_read_padding;
-      assign unused_read_padding = ^bank_read_data[PADDED_WIDTH-1:WIDTH];
+      logic [ROWS-1:0][PADDED_WIDTH-WIDTH-1:0] unused_read_padding;
+
+      for (genvar row = 0; row < ROWS; row++) begin : g_padding_row
+        assign unused_read_padding[row] = row_read_data[row][PADDED_WIDTH-1:WIDTH];
+      end
     end
 
   end

@@ -15,8 +15,6 @@ module wptr_ram_1rw #(
 );
 
   // MAPPING
-  localparam int unsigned FLOP_LIMIT_BITS = 4096;
-
   // Simulation builds of large units define WPTR_SIM_FLAT_RAM to keep every
   // array behavioural, because thousands of macro models take long to build.
   // The macro tiling itself is covered by the RAM wrapper tests.
@@ -30,41 +28,12 @@ module wptr_ram_1rw #(
   localparam int unsigned MAP_RAM_2048X39 = 1;
   localparam int unsigned MAP_RAM_256X256 = 2;
   localparam int unsigned MAP_RAM_128X64 = 3;
+  localparam wptr_pkg::ram_tile_t TILE_RAM_2048X39 = '{depth: 2048, width: 39};
+  localparam wptr_pkg::ram_tile_t TILE_RAM_256X256 = '{depth: 256, width: 256};
+  localparam wptr_pkg::ram_tile_t TILE_RAM_128X64 = '{depth: 128, width: 64};
+  localparam wptr_pkg::ram_tiles_t TILES = {TILE_RAM_128X64, TILE_RAM_256X256, TILE_RAM_2048X39};
 
-  function automatic int unsigned tile_count(int unsigned tile_depth, int unsigned tile_width);
-    return ((DEPTH + tile_depth - 1) / tile_depth) * ((WIDTH + tile_width - 1) / tile_width);
-  endfunction
-
-  function automatic int unsigned tile_waste(int unsigned tile_depth, int unsigned tile_width);
-    return tile_count(tile_depth, tile_width) * tile_depth * tile_width - DEPTH * WIDTH;
-  endfunction
-
-  function automatic bit beats(int unsigned tile_depth, int unsigned tile_width,
-                               int unsigned best_count, int unsigned best_waste);
-    int unsigned candidate_count = tile_count(tile_depth, tile_width);
-    int unsigned candidate_waste = tile_waste(tile_depth, tile_width);
-    return candidate_count < best_count ||
-        (candidate_count == best_count && candidate_waste < best_waste);
-  endfunction
-
-  // Fewest macros wins, then fewest unused bits, then the larger macro.
-  function automatic int unsigned choose_map();
-    int unsigned best_map = MAP_RAM_2048X39;
-    int unsigned best_count = tile_count(2048, 39);
-    int unsigned best_waste = tile_waste(2048, 39);
-    if (FLAT || DEPTH * WIDTH <= FLOP_LIMIT_BITS) return MAP_FLOPS;
-    if (beats(256, 256, best_count, best_waste)) begin
-      best_map   = MAP_RAM_256X256;
-      best_count = tile_count(256, 256);
-      best_waste = tile_waste(256, 256);
-    end
-    if (beats(128, 64, best_count, best_waste)) begin
-      best_map = MAP_RAM_128X64;
-    end
-    return best_map;
-  endfunction
-
-  localparam int unsigned MAP = choose_map();
+  localparam int unsigned MAP = wptr_pkg::ram_choose_map(DEPTH, WIDTH, FLAT, TILES);
 
   // ELABORATION CHECKS
   if (READ_LATENCY != 1 && READ_LATENCY != 2) begin : g_bad_latency
@@ -79,65 +48,67 @@ module wptr_ram_1rw #(
   logic array_read_enable;
   logic [WIDTH-1:0] read_data_s1;
 
+  typedef struct packed {
+    logic                 enable;
+    logic                 write_enable;
+    logic [ADDRESS_W-1:0] address;
+    logic [WIDTH-1:0]     write_data;
+  } request_t;
+
   if (MAP == MAP_FLOPS) begin : g_flops
 
-    logic array_enable;
-    logic array_write_enable;
-    logic [ADDRESS_W-1:0] array_address;
-    logic [WIDTH-1:0] array_write_data;
+    request_t request_in;
+    request_t array_request;
 
-    if (INPUT_REGISTER) begin : g_input_register
-      always_ff @(posedge clk) begin
-        array_enable <= enable;
-        array_write_enable <= write_enable;
-        array_address <= address;
-        array_write_data <= write_data;
-      end
-    end else begin : g_direct
-      assign array_enable = enable;
-      assign array_write_enable = write_enable;
-      assign array_address = address;
-      assign array_write_data = write_data;
-    end
+    assign request_in = '{
+            enable: enable,
+            write_enable: write_enable,
+            address: address,
+            write_data: write_data
+        };
 
-    assign array_read_enable = array_enable && !array_write_enable;
+    wptr_ram_input_register #(
+        .WIDTH($bits(request_t)),
+        .REGISTER(INPUT_REGISTER)
+    ) u_input_register (
+        .clk(clk),
+        .load(1'b1),
+        .data_in(request_in),
+        .data_out(array_request)
+    );
+
+    assign array_read_enable = array_request.enable && !array_request.write_enable;
 
     logic [WIDTH-1:0] memory_q[DEPTH];
 
     always_ff @(posedge clk) begin
-      if (array_enable && array_write_enable) begin
-        memory_q[array_address] <= array_write_data;
+      if (array_request.enable && array_request.write_enable) begin
+        memory_q[array_request.address] <= array_request.write_data;
       end
     end
 
     always_ff @(posedge clk) begin
       if (array_read_enable) begin
-        read_data_s1 <= memory_q[array_address];
+        read_data_s1 <= memory_q[array_request.address];
       end
     end
 
   end else begin : g_macros
 
-    localparam int unsigned TILE_DEPTH = (MAP == MAP_RAM_2048X39) ? 2048 :
-        (MAP == MAP_RAM_256X256) ? 256 : 128;
-    localparam int unsigned TILE_WIDTH = (MAP == MAP_RAM_2048X39) ? 39 :
-        (MAP == MAP_RAM_256X256) ? 256 : 64;
+    localparam int unsigned TILE_DEPTH = TILES[MAP].depth;
+    localparam int unsigned TILE_WIDTH = TILES[MAP].width;
     localparam int unsigned TILE_ADDRESS_W = $clog2(TILE_DEPTH);
-    localparam int unsigned ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
-    localparam int unsigned COLUMNS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
+    localparam int unsigned ROWS = wptr_pkg::ram_ceiling(DEPTH, TILE_DEPTH);
+    localparam int unsigned COLUMNS = wptr_pkg::ram_ceiling(WIDTH, TILE_WIDTH);
     localparam int unsigned PADDED_WIDTH = COLUMNS * TILE_WIDTH;
-    localparam int unsigned BANK_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+    localparam int unsigned BANK_W = wptr_pkg::ram_index_width(ROWS);
     localparam int unsigned WIDE_ADDRESS_W = BANK_W + TILE_ADDRESS_W;
 
     // COPY GROUPS
-    localparam int unsigned PIN_LIMIT = 16;
-    localparam int unsigned ACCESS_ROWS = !INPUT_REGISTER ? ROWS :
-        (COLUMNS >= PIN_LIMIT) ? 1 : PIN_LIMIT / COLUMNS;
-    localparam int unsigned ACCESS_GROUPS = (ROWS + ACCESS_ROWS - 1) / ACCESS_ROWS;
-    localparam int unsigned DATA_ROWS = INPUT_REGISTER ? PIN_LIMIT : ROWS;
-    localparam int unsigned DATA_GROUPS = (ROWS + DATA_ROWS - 1) / DATA_ROWS;
-    localparam int unsigned SELECT_BITS = INPUT_REGISTER ? PIN_LIMIT : PADDED_WIDTH;
-    localparam int unsigned SELECT_GROUPS = (PADDED_WIDTH + SELECT_BITS - 1) / SELECT_BITS;
+    localparam int unsigned ACCESS_ROWS = wptr_pkg::ram_access_rows(ROWS, COLUMNS, INPUT_REGISTER);
+    localparam int unsigned ACCESS_GROUPS = wptr_pkg::ram_ceiling(ROWS, ACCESS_ROWS);
+    localparam int unsigned DATA_ROWS = wptr_pkg::ram_data_rows(ROWS, INPUT_REGISTER);
+    localparam int unsigned DATA_GROUPS = wptr_pkg::ram_ceiling(ROWS, DATA_ROWS);
 
     typedef struct packed {
       logic                      enable;
@@ -158,36 +129,37 @@ module wptr_ram_1rw #(
     end
 
     // INPUT COPIES
-    // Identical copies would be merged by synthesis, so each copy is kept.
     access_t [ACCESS_GROUPS-1:0] access_copy;
     logic [DATA_GROUPS-1:0][PADDED_WIDTH-1:0] write_data_copy;
 
     for (genvar group = 0; group < ACCESS_GROUPS; group++) begin : g_access
-      if (INPUT_REGISTER) begin : g_register
-        (* keep *)
-        always_ff @(posedge clk) begin
-          access_copy[group] <= access_in;
-        end
-      end else begin : g_direct
-        assign access_copy[group] = access_in;
-      end
+      wptr_ram_input_register #(
+          .WIDTH($bits(access_t)),
+          .REGISTER(INPUT_REGISTER)
+      ) u_copy (
+          .clk(clk),
+          .load(1'b1),
+          .data_in(access_in),
+          .data_out(access_copy[group])
+      );
     end
 
     for (genvar group = 0; group < DATA_GROUPS; group++) begin : g_data
-      if (INPUT_REGISTER) begin : g_register
-        (* keep *)
-        always_ff @(posedge clk) begin
-          write_data_copy[group] <= write_data_in;
-        end
-      end else begin : g_direct
-        assign write_data_copy[group] = write_data_in;
-      end
+      wptr_ram_input_register #(
+          .WIDTH(PADDED_WIDTH),
+          .REGISTER(INPUT_REGISTER)
+      ) u_copy (
+          .clk(clk),
+          .load(1'b1),
+          .data_in(write_data_in),
+          .data_out(write_data_copy[group])
+      );
     end
 
     assign array_read_enable = access_copy[0].enable && !access_copy[0].write_enable;
 
     // MACRO ARRAY
-    logic [PADDED_WIDTH-1:0] row_read_data[ROWS];
+    logic [ROWS-1:0][PADDED_WIDTH-1:0] row_read_data;
 
     for (genvar row = 0; row < ROWS; row++) begin : g_row
       localparam int unsigned ACCESS_GROUP = row / ACCESS_ROWS;
@@ -220,7 +192,7 @@ module wptr_ram_1rw #(
               .wd_in(write_data_copy[DATA_GROUP][column*TILE_WIDTH+:TILE_WIDTH]),
               .rd_out(row_read_data[row][column*TILE_WIDTH+:TILE_WIDTH])
           );
-        end else begin : g_ram_128x64
+        end else if (MAP == MAP_RAM_128X64) begin : g_ram_128x64
           fakeram7_128x64 u_macro (
               .clk(clk),
               .ce_in(row_enable),
@@ -234,33 +206,39 @@ module wptr_ram_1rw #(
     end
 
     // BANK SELECT
-    // With the input register, each slice of the read data has its own copy
-    // of the row select, loaded from the access copies in turn.
-    logic [PADDED_WIDTH-1:0] bank_read_data;
+    logic [ACCESS_GROUPS-1:0] select_read_enable;
+    logic [ACCESS_GROUPS-1:0][BANK_W-1:0] select_read_bank;
+    logic [ROWS-1:0][WIDTH-1:0] row_used_data;
 
-    for (genvar select = 0; select < SELECT_GROUPS; select++) begin : g_select
-      localparam int unsigned SOURCE = select % ACCESS_GROUPS;
-      localparam int unsigned LOW = select * SELECT_BITS;
-      localparam int unsigned SLICE_W =
-          (PADDED_WIDTH - LOW < SELECT_BITS) ? PADDED_WIDTH - LOW : SELECT_BITS;
-
-      logic [BANK_W-1:0] read_bank_s1;
-
-      (* keep *)
-      always_ff @(posedge clk) begin
-        if (access_copy[SOURCE].enable && !access_copy[SOURCE].write_enable) begin
-          read_bank_s1 <= access_copy[SOURCE].address[WIDE_ADDRESS_W-1:TILE_ADDRESS_W];
-        end
-      end
-
-      assign bank_read_data[LOW+:SLICE_W] = row_read_data[read_bank_s1][LOW+:SLICE_W];
+    for (genvar group = 0; group < ACCESS_GROUPS; group++) begin : g_select_source
+      assign select_read_enable[group] =
+          access_copy[group].enable && !access_copy[group].write_enable;
+      assign select_read_bank[group] = access_copy[group].address[WIDE_ADDRESS_W-1:TILE_ADDRESS_W];
     end
 
-    assign read_data_s1 = bank_read_data[WIDTH-1:0];
+    for (genvar row = 0; row < ROWS; row++) begin : g_row_used
+      assign row_used_data[row] = row_read_data[row][WIDTH-1:0];
+    end
+
+    wptr_ram_bank_select #(
+        .ROWS(ROWS),
+        .WIDTH(WIDTH),
+        .SELECT_BITS(wptr_pkg::ram_select_bits(WIDTH, INPUT_REGISTER)),
+        .SOURCES(ACCESS_GROUPS)
+    ) u_bank_select (
+        .clk(clk),
+        .read_enable(select_read_enable),
+        .read_bank(select_read_bank),
+        .row_read_data(row_used_data),
+        .read_data(read_data_s1)
+    );
 
     if (PADDED_WIDTH > WIDTH) begin : g_padding
-      logic unused_read_padding;
-      assign unused_read_padding = ^bank_read_data[PADDED_WIDTH-1:WIDTH];
+      logic [ROWS-1:0][PADDED_WIDTH-WIDTH-1:0] unused_read_padding;
+
+      for (genvar row = 0; row < ROWS; row++) begin : g_padding_row
+        assign unused_read_padding[row] = row_read_data[row][PADDED_WIDTH-1:WIDTH];
+      end
     end
 
   end
