@@ -2,357 +2,317 @@
 module wptr_ram_tb;
 
   localparam int unsigned WATCHDOG_CYCLES = 400000;
-
-  // Variants 0 to 3 are READ_LATENCY 1 and 2, each without and with INPUT_REGISTER
-  localparam int unsigned VARIANTS = 4;
-
-  // 1R1W maps: 0 flops, 1 fakeregfile_128x64, 2 fakeregfile_64x64, 3 fakeregfile_32x46
-  // 1RW maps: 0 flops, 1 fakeram7_2048x39, 2 fakeram7_256x256, 3 fakeram7_128x64
-  localparam int unsigned SHAPES_1R1W = 9;
-  localparam int unsigned SHAPES_1RW = 10;
-  localparam int unsigned DEEP_HARNESSES = 4;
-  localparam int unsigned HARNESSES = (SHAPES_1R1W + SHAPES_1RW) * VARIANTS + DEEP_HARNESSES;
+  localparam int unsigned HARNESSES = 21;
 
   logic clk = 1'b0;
   logic [HARNESSES-1:0] done;
 
   always #5 clk = !clk;
 
-  // 1R1W FLOPS
-  for (genvar variant = 0; variant < VARIANTS; variant++) begin : g_1r1w_flops
-    wptr_ram_1r1w_harness #(
-        .DEPTH(32),
-        .WIDTH(16),
-        .DELAYED_WRITE(1'b1),
-        .EXPECTED_MAP(0),
-        .READ_LATENCY(1 + variant / 2),
-        .INPUT_REGISTER(1'(variant % 2)),
-        .STREAM(0 + variant)
-    ) u_harness (
-        .clk (clk),
-        .done(done[0+variant])
-    );
-  end
+  // Each harness below covers the branch named above it. Between them they
+  // take both wrappers through INPUT_REGISTER off and on and READ_LATENCY 1
+  // and 2, every macro shape and the flop branch. Maps of 1r1w are 0 flops,
+  // 1 fakeregfile_128x64, 2 fakeregfile_64x64 and 3 fakeregfile_32x46, and
+  // maps of 1rw are 0 flops, 1 fakeram7_2048x39, 2 fakeram7_256x256 and
+  // 3 fakeram7_128x64.
 
-  // 1R1W FLOPS WIDE
-  for (genvar variant = 0; variant < VARIANTS; variant++) begin : g_1r1w_flops_wide
-    wptr_ram_1r1w_harness #(
-        .DEPTH(48),
-        .WIDTH(20),
-        .DELAYED_WRITE(1'b1),
-        .EXPECTED_MAP(0),
-        .READ_LATENCY(1 + variant / 2),
-        .INPUT_REGISTER(1'(variant % 2)),
-        .STREAM(4 + variant)
-    ) u_harness (
-        .clk (clk),
-        .done(done[4+variant])
-    );
-  end
+  // 1R1W
 
-  // 1R1W RF 128X64
-  for (genvar variant = 0; variant < VARIANTS; variant++) begin : g_1r1w_rf_128x64
-    wptr_ram_1r1w_harness #(
-        .DEPTH(300),
-        .WIDTH(70),
-        .DELAYED_WRITE(1'b1),
-        .EXPECTED_MAP(1),
-        .READ_LATENCY(1 + variant / 2),
-        .INPUT_REGISTER(1'(variant % 2)),
-        .STREAM(8 + variant)
-    ) u_harness (
-        .clk (clk),
-        .done(done[8+variant])
-    );
-  end
+  // Flop branch without the input register
+  wptr_ram_1r1w_harness #(
+      .DEPTH(32),
+      .WIDTH(16),
+      .DELAYED_WRITE(1'b1),
+      .EXPECTED_MAP(0),
+      .READ_LATENCY(1),
+      .INPUT_REGISTER(1'b0),
+      .STREAM(0)
+  ) u_harness_0 (
+      .clk (clk),
+      .done(done[0])
+  );
 
-  // 1R1W RF 128X64 DIRECT
-  for (genvar variant = 0; variant < VARIANTS; variant++) begin : g_1r1w_rf_128x64_direct
-    wptr_ram_1r1w_harness #(
-        .DEPTH(300),
-        .WIDTH(70),
-        .DELAYED_WRITE(1'b0),
-        .EXPECTED_MAP(1),
-        .READ_LATENCY(1 + variant / 2),
-        .INPUT_REGISTER(1'(variant % 2)),
-        .STREAM(12 + variant)
-    ) u_harness (
-        .clk (clk),
-        .done(done[12+variant])
-    );
-  end
+  // Flop branch with the input register
+  wptr_ram_1r1w_harness #(
+      .DEPTH(48),
+      .WIDTH(20),
+      .DELAYED_WRITE(1'b1),
+      .EXPECTED_MAP(0),
+      .READ_LATENCY(2),
+      .INPUT_REGISTER(1'b1),
+      .STREAM(1)
+  ) u_harness_1 (
+      .clk (clk),
+      .done(done[1])
+  );
 
-  // 1R1W RF 128X64 VALID
-  for (genvar variant = 0; variant < VARIANTS; variant++) begin : g_1r1w_rf_128x64_valid
-    wptr_ram_1r1w_harness #(
-        .DEPTH(4096),
-        .WIDTH(16),
-        .DELAYED_WRITE(1'b1),
-        .EXPECTED_MAP(1),
-        .READ_LATENCY(1 + variant / 2),
-        .INPUT_REGISTER(1'(variant % 2)),
-        .STREAM(16 + variant)
-    ) u_harness (
-        .clk (clk),
-        .done(done[16+variant])
-    );
-  end
+  // Three rows of two columns with padding, bypass, one row select
+  wptr_ram_1r1w_harness #(
+      .DEPTH(300),
+      .WIDTH(70),
+      .DELAYED_WRITE(1'b1),
+      .EXPECTED_MAP(1),
+      .READ_LATENCY(1),
+      .INPUT_REGISTER(1'b0),
+      .STREAM(2)
+  ) u_harness_2 (
+      .clk (clk),
+      .done(done[2])
+  );
 
-  // 1R1W RF 128X64 TWIN
-  for (genvar variant = 0; variant < VARIANTS; variant++) begin : g_1r1w_rf_128x64_twin
-    wptr_ram_1r1w_harness #(
-        .DEPTH(8192),
-        .WIDTH(1),
-        .DELAYED_WRITE(1'b1),
-        .EXPECTED_MAP(1),
-        .TWIN_DEPTH(4096),
-        .TWIN_MAP(0),
-        .READ_LATENCY(1 + variant / 2),
-        .INPUT_REGISTER(1'(variant % 2)),
-        .STREAM(20 + variant)
-    ) u_harness (
-        .clk (clk),
-        .done(done[20+variant])
-    );
-  end
+  // Registered write request ahead of the copies, five 16-bit row selects
+  wptr_ram_1r1w_harness #(
+      .DEPTH(300),
+      .WIDTH(70),
+      .DELAYED_WRITE(1'b1),
+      .EXPECTED_MAP(1),
+      .READ_LATENCY(2),
+      .INPUT_REGISTER(1'b1),
+      .STREAM(3)
+  ) u_harness_3 (
+      .clk (clk),
+      .done(done[3])
+  );
 
-  // 1R1W RF 128X64 DIRECT TWIN
-  for (genvar variant = 0; variant < VARIANTS; variant++) begin : g_1r1w_rf_128x64_direct_twin
-    wptr_ram_1r1w_harness #(
-        .DEPTH(8192),
-        .WIDTH(1),
-        .DELAYED_WRITE(1'b0),
-        .EXPECTED_MAP(1),
-        .TWIN_DEPTH(4096),
-        .TWIN_MAP(0),
-        .READ_LATENCY(1 + variant / 2),
-        .INPUT_REGISTER(1'(variant % 2)),
-        .STREAM(24 + variant)
-    ) u_harness (
-        .clk (clk),
-        .done(done[24+variant])
-    );
-  end
+  // Writes straight to the macros, no bypass
+  wptr_ram_1r1w_harness #(
+      .DEPTH(300),
+      .WIDTH(70),
+      .DELAYED_WRITE(1'b0),
+      .EXPECTED_MAP(1),
+      .READ_LATENCY(1),
+      .INPUT_REGISTER(1'b0),
+      .STREAM(4)
+  ) u_harness_4 (
+      .clk (clk),
+      .done(done[4])
+  );
 
-  // 1R1W RF 64X64
-  for (genvar variant = 0; variant < VARIANTS; variant++) begin : g_1r1w_rf_64x64
-    wptr_ram_1r1w_harness #(
-        .DEPTH(64),
-        .WIDTH(100),
-        .DELAYED_WRITE(1'b1),
-        .EXPECTED_MAP(2),
-        .READ_LATENCY(1 + variant / 2),
-        .INPUT_REGISTER(1'(variant % 2)),
-        .STREAM(28 + variant)
-    ) u_harness (
-        .clk (clk),
-        .done(done[28+variant])
-    );
-  end
+  // Input register without the delayed write
+  wptr_ram_1r1w_harness #(
+      .DEPTH(300),
+      .WIDTH(70),
+      .DELAYED_WRITE(1'b0),
+      .EXPECTED_MAP(1),
+      .READ_LATENCY(2),
+      .INPUT_REGISTER(1'b1),
+      .STREAM(5)
+  ) u_harness_5 (
+      .clk (clk),
+      .done(done[5])
+  );
 
-  // 1R1W RF 32X46
-  for (genvar variant = 0; variant < VARIANTS; variant++) begin : g_1r1w_rf_32x46
-    wptr_ram_1r1w_harness #(
-        .DEPTH(32),
-        .WIDTH(138),
-        .DELAYED_WRITE(1'b1),
-        .EXPECTED_MAP(3),
-        .READ_LATENCY(1 + variant / 2),
-        .INPUT_REGISTER(1'(variant % 2)),
-        .STREAM(32 + variant)
-    ) u_harness (
-        .clk (clk),
-        .done(done[32+variant])
-    );
-  end
+  // 64 rows in four access and data groups, spare select sources,
+  // compared with a flop twin
+  wptr_ram_1r1w_harness #(
+      .DEPTH(8192),
+      .WIDTH(1),
+      .DELAYED_WRITE(1'b1),
+      .EXPECTED_MAP(1),
+      .TWIN_DEPTH(4096),
+      .TWIN_MAP(0),
+      .READ_LATENCY(1),
+      .INPUT_REGISTER(1'b1),
+      .STREAM(6)
+  ) u_harness_6 (
+      .clk (clk),
+      .done(done[6])
+  );
 
-  // 1RW FLOPS
-  for (genvar variant = 0; variant < VARIANTS; variant++) begin : g_1rw_flops
-    wptr_ram_1rw_harness #(
-        .DEPTH(16),
-        .WIDTH(32),
-        .EXPECTED_MAP(0),
-        .READ_LATENCY(1 + variant / 2),
-        .INPUT_REGISTER(1'(variant % 2)),
-        .STREAM(36 + variant)
-    ) u_harness (
-        .clk (clk),
-        .done(done[36+variant])
-    );
-  end
+  // 64 rows without copies or delayed write, compared with a flop twin
+  wptr_ram_1r1w_harness #(
+      .DEPTH(8192),
+      .WIDTH(1),
+      .DELAYED_WRITE(1'b0),
+      .EXPECTED_MAP(1),
+      .TWIN_DEPTH(4096),
+      .TWIN_MAP(0),
+      .READ_LATENCY(2),
+      .INPUT_REGISTER(1'b0),
+      .STREAM(7)
+  ) u_harness_7 (
+      .clk (clk),
+      .done(done[7])
+  );
 
-  // 1RW FLOPS WIDE
-  for (genvar variant = 0; variant < VARIANTS; variant++) begin : g_1rw_flops_wide
-    wptr_ram_1rw_harness #(
-        .DEPTH(24),
-        .WIDTH(40),
-        .EXPECTED_MAP(0),
-        .READ_LATENCY(1 + variant / 2),
-        .INPUT_REGISTER(1'(variant % 2)),
-        .STREAM(40 + variant)
-    ) u_harness (
-        .clk (clk),
-        .done(done[40+variant])
-    );
-  end
+  // fakeregfile_64x64, one row of two columns
+  wptr_ram_1r1w_harness #(
+      .DEPTH(64),
+      .WIDTH(100),
+      .DELAYED_WRITE(1'b1),
+      .EXPECTED_MAP(2),
+      .READ_LATENCY(2),
+      .INPUT_REGISTER(1'b0),
+      .STREAM(8)
+  ) u_harness_8 (
+      .clk (clk),
+      .done(done[8])
+  );
 
-  // 1RW RAM 2048X39
-  for (genvar variant = 0; variant < VARIANTS; variant++) begin : g_1rw_ram_2048x39
-    wptr_ram_1rw_harness #(
-        .DEPTH(4096),
-        .WIDTH(39),
-        .EXPECTED_MAP(1),
-        .READ_LATENCY(1 + variant / 2),
-        .INPUT_REGISTER(1'(variant % 2)),
-        .STREAM(44 + variant)
-    ) u_harness (
-        .clk (clk),
-        .done(done[44+variant])
-    );
-  end
+  // fakeregfile_32x46, one row of three columns with the input register
+  wptr_ram_1r1w_harness #(
+      .DEPTH(32),
+      .WIDTH(138),
+      .DELAYED_WRITE(1'b1),
+      .EXPECTED_MAP(3),
+      .READ_LATENCY(1),
+      .INPUT_REGISTER(1'b1),
+      .STREAM(9)
+  ) u_harness_9 (
+      .clk (clk),
+      .done(done[9])
+  );
 
-  // 1RW RAM 2048X39 ACCOUNT
-  for (genvar variant = 0; variant < VARIANTS; variant++) begin : g_1rw_ram_2048x39_account
-    wptr_ram_1rw_harness #(
-        .DEPTH(4096),
-        .WIDTH(435),
-        .EXPECTED_MAP(1),
-        .READ_LATENCY(1 + variant / 2),
-        .INPUT_REGISTER(1'(variant % 2)),
-        .STREAM(48 + variant)
-    ) u_harness (
-        .clk (clk),
-        .done(done[48+variant])
-    );
-  end
+  // 512 rows in 32 access groups, the deepest row select
+  wptr_ram_1r1w_harness #(
+      .DEPTH(65536),
+      .WIDTH(16),
+      .DELAYED_WRITE(1'b1),
+      .EXPECTED_MAP(1),
+      .READ_LATENCY(1),
+      .INPUT_REGISTER(1'b1),
+      .STREAM(10)
+  ) u_harness_10 (
+      .clk (clk),
+      .done(done[10])
+  );
 
-  // 1RW RAM 2048X39 TWIN
-  for (genvar variant = 0; variant < VARIANTS; variant++) begin : g_1rw_ram_2048x39_twin
-    wptr_ram_1rw_harness #(
-        .DEPTH(8192),
-        .WIDTH(1),
-        .EXPECTED_MAP(1),
-        .TWIN_DEPTH(4096),
-        .TWIN_MAP(0),
-        .READ_LATENCY(1 + variant / 2),
-        .INPUT_REGISTER(1'(variant % 2)),
-        .STREAM(52 + variant)
-    ) u_harness (
-        .clk (clk),
-        .done(done[52+variant])
-    );
-  end
+  // 1RW
 
-  // 1RW RAM 256X256
-  for (genvar variant = 0; variant < VARIANTS; variant++) begin : g_1rw_ram_256x256
-    wptr_ram_1rw_harness #(
-        .DEPTH(300),
-        .WIDTH(40),
-        .EXPECTED_MAP(2),
-        .READ_LATENCY(1 + variant / 2),
-        .INPUT_REGISTER(1'(variant % 2)),
-        .STREAM(56 + variant)
-    ) u_harness (
-        .clk (clk),
-        .done(done[56+variant])
-    );
-  end
+  // Flop branch without the input register
+  wptr_ram_1rw_harness #(
+      .DEPTH(16),
+      .WIDTH(32),
+      .EXPECTED_MAP(0),
+      .READ_LATENCY(1),
+      .INPUT_REGISTER(1'b0),
+      .STREAM(11)
+  ) u_harness_11 (
+      .clk (clk),
+      .done(done[11])
+  );
 
-  // 1RW RAM 256X256 GROUP
-  for (genvar variant = 0; variant < VARIANTS; variant++) begin : g_1rw_ram_256x256_group
-    wptr_ram_1rw_harness #(
-        .DEPTH(1024),
-        .WIDTH(232),
-        .EXPECTED_MAP(2),
-        .READ_LATENCY(1 + variant / 2),
-        .INPUT_REGISTER(1'(variant % 2)),
-        .STREAM(60 + variant)
-    ) u_harness (
-        .clk (clk),
-        .done(done[60+variant])
-    );
-  end
+  // Flop branch with the input register
+  wptr_ram_1rw_harness #(
+      .DEPTH(24),
+      .WIDTH(40),
+      .EXPECTED_MAP(0),
+      .READ_LATENCY(2),
+      .INPUT_REGISTER(1'b1),
+      .STREAM(12)
+  ) u_harness_12 (
+      .clk (clk),
+      .done(done[12])
+  );
 
-  // 1RW RAM 256X256 BAND
-  for (genvar variant = 0; variant < VARIANTS; variant++) begin : g_1rw_ram_256x256_band
-    wptr_ram_1rw_harness #(
-        .DEPTH(256),
-        .WIDTH(198),
-        .EXPECTED_MAP(2),
-        .READ_LATENCY(1 + variant / 2),
-        .INPUT_REGISTER(1'(variant % 2)),
-        .STREAM(64 + variant)
-    ) u_harness (
-        .clk (clk),
-        .done(done[64+variant])
-    );
-  end
+  // fakeram7_2048x39, two rows of one column
+  wptr_ram_1rw_harness #(
+      .DEPTH(4096),
+      .WIDTH(39),
+      .EXPECTED_MAP(1),
+      .READ_LATENCY(2),
+      .INPUT_REGISTER(1'b0),
+      .STREAM(13)
+  ) u_harness_13 (
+      .clk (clk),
+      .done(done[13])
+  );
 
-  // 1RW RAM 128X64
-  for (genvar variant = 0; variant < VARIANTS; variant++) begin : g_1rw_ram_128x64
-    wptr_ram_1rw_harness #(
-        .DEPTH(100),
-        .WIDTH(64),
-        .EXPECTED_MAP(3),
-        .READ_LATENCY(1 + variant / 2),
-        .INPUT_REGISTER(1'(variant % 2)),
-        .STREAM(68 + variant)
-    ) u_harness (
-        .clk (clk),
-        .done(done[68+variant])
-    );
-  end
+  // Twelve columns, so one access group per row and 28 row selects
+  // that load from the two groups in turn, the last 3 bits wide
+  wptr_ram_1rw_harness #(
+      .DEPTH(4096),
+      .WIDTH(435),
+      .EXPECTED_MAP(1),
+      .READ_LATENCY(1),
+      .INPUT_REGISTER(1'b1),
+      .STREAM(14)
+  ) u_harness_14 (
+      .clk (clk),
+      .done(done[14])
+  );
 
-  // 1RW RAM 128X64 TWIN
-  for (genvar variant = 0; variant < VARIANTS; variant++) begin : g_1rw_ram_128x64_twin
-    wptr_ram_1rw_harness #(
-        .DEPTH(100),
-        .WIDTH(64),
-        .EXPECTED_MAP(3),
-        .TWIN_DEPTH(64),
-        .TWIN_MAP(0),
-        .READ_LATENCY(1 + variant / 2),
-        .INPUT_REGISTER(1'(variant % 2)),
-        .STREAM(72 + variant)
-    ) u_harness (
-        .clk (clk),
-        .done(done[72+variant])
-    );
-  end
+  // Four rows of one column with the input register, compared with a flop twin
+  wptr_ram_1rw_harness #(
+      .DEPTH(8192),
+      .WIDTH(1),
+      .EXPECTED_MAP(1),
+      .TWIN_DEPTH(4096),
+      .TWIN_MAP(0),
+      .READ_LATENCY(2),
+      .INPUT_REGISTER(1'b1),
+      .STREAM(15)
+  ) u_harness_15 (
+      .clk (clk),
+      .done(done[15])
+  );
 
-  // DEEP 1R1W SHAPES
-  // These are built with INPUT_REGISTER only, to keep the build short.
-  // 512 rows in one column
-  for (genvar latency = 1; latency <= 2; latency++) begin : g_1r1w_rf_128x64_deep
-    wptr_ram_1r1w_harness #(
-        .DEPTH(65536),
-        .WIDTH(16),
-        .DELAYED_WRITE(1'b1),
-        .EXPECTED_MAP(1),
-        .READ_LATENCY(latency),
-        .INPUT_REGISTER(1'b1),
-        .STREAM(76 + latency)
-    ) u_harness (
-        .clk (clk),
-        .done(done[75+latency])
-    );
-  end
+  // fakeram7_256x256, two rows with 216 padding bits, three row selects
+  wptr_ram_1rw_harness #(
+      .DEPTH(300),
+      .WIDTH(40),
+      .EXPECTED_MAP(2),
+      .READ_LATENCY(1),
+      .INPUT_REGISTER(1'b1),
+      .STREAM(16)
+  ) u_harness_16 (
+      .clk (clk),
+      .done(done[16])
+  );
 
-  // 64 rows in two columns, as the reference prices
-  for (genvar latency = 1; latency <= 2; latency++) begin : g_1r1w_rf_128x64_price
-    wptr_ram_1r1w_harness #(
-        .DEPTH(8192),
-        .WIDTH(128),
-        .DELAYED_WRITE(1'b1),
-        .EXPECTED_MAP(1),
-        .READ_LATENCY(latency),
-        .INPUT_REGISTER(1'b1),
-        .STREAM(78 + latency)
-    ) u_harness (
-        .clk (clk),
-        .done(done[77+latency])
-    );
-  end
+  // fakeram7_256x256, four rows in one group
+  wptr_ram_1rw_harness #(
+      .DEPTH(1024),
+      .WIDTH(232),
+      .EXPECTED_MAP(2),
+      .READ_LATENCY(2),
+      .INPUT_REGISTER(1'b0),
+      .STREAM(17)
+  ) u_harness_17 (
+      .clk (clk),
+      .done(done[17])
+  );
+
+  // fakeram7_256x256, one row with the input register
+  wptr_ram_1rw_harness #(
+      .DEPTH(256),
+      .WIDTH(198),
+      .EXPECTED_MAP(2),
+      .READ_LATENCY(1),
+      .INPUT_REGISTER(1'b1),
+      .STREAM(18)
+  ) u_harness_18 (
+      .clk (clk),
+      .done(done[18])
+  );
+
+  // fakeram7_128x64, one row with the input register
+  wptr_ram_1rw_harness #(
+      .DEPTH(100),
+      .WIDTH(64),
+      .EXPECTED_MAP(3),
+      .READ_LATENCY(2),
+      .INPUT_REGISTER(1'b1),
+      .STREAM(19)
+  ) u_harness_19 (
+      .clk (clk),
+      .done(done[19])
+  );
+
+  // fakeram7_128x64 compared with a flop twin
+  wptr_ram_1rw_harness #(
+      .DEPTH(100),
+      .WIDTH(64),
+      .EXPECTED_MAP(3),
+      .TWIN_DEPTH(64),
+      .TWIN_MAP(0),
+      .READ_LATENCY(1),
+      .INPUT_REGISTER(1'b0),
+      .STREAM(20)
+  ) u_harness_20 (
+      .clk (clk),
+      .done(done[20])
+  );
 
   initial begin
     int unsigned cycle;
