@@ -22,6 +22,12 @@ export SYNTH_ARGS = -noabc
 export SYNTH_MEMORY_MAX_BITS = 65536
 export ADDER_MAP_FILE =
 
+# HIERARCHY
+# Modules marked keep_hierarchy, the RAM row selects, are not flattened, and
+# the canonicalize step lets instances of one shape share a module, so ABC
+# maps each shape once instead of every slice in one flat netlist.
+export SYNTH_CANONICALIZE_TCL = $(SYN_ROOT)/syn/share_modules.tcl
+
 # MACROS
 # The simulation models give the names, and synthesis sees only the Liberty views.
 SYN_MACROS = $(basename $(notdir $(wildcard $(SYN_ROOT)/rtl/macros/*.sv)))
