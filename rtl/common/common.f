@@ -1,5 +1,6 @@
 rtl/common/wptr_reset_sync.sv
 rtl/common/wptr_ram_input_register.sv
+rtl/common/wptr_ram_row_mux.sv
 rtl/common/wptr_ram_row_select.sv
 rtl/common/wptr_ram_bank_select.sv
 rtl/common/wptr_ram_1r1w.sv

@@ -692,9 +692,9 @@ package wptr_pkg;
 
   // COPY GROUPS
   // With the input register, one copy of the address and enables drives at
-  // most RAM_PIN_LIMIT macros, one copy of the write data drives
-  // RAM_PIN_LIMIT rows, and each RAM_PIN_LIMIT bits of read data have their
-  // own row select. Without it, one group covers everything.
+  // most RAM_PIN_LIMIT macros and one copy of the write data drives
+  // RAM_PIN_LIMIT rows. Without it, one group covers everything. Either way
+  // each RAM_PIN_LIMIT bits of read data have their own row select.
   function automatic int unsigned ram_access_rows(int unsigned rows, int unsigned columns,
                                                   bit input_register);
     if (!input_register) return rows;
@@ -703,10 +703,6 @@ package wptr_pkg;
 
   function automatic int unsigned ram_data_rows(int unsigned rows, bit input_register);
     return input_register ? RAM_PIN_LIMIT : rows;
-  endfunction
-
-  function automatic int unsigned ram_select_bits(int unsigned width, bit input_register);
-    return input_register ? RAM_PIN_LIMIT : width;
   endfunction
 
 endpackage

@@ -311,7 +311,6 @@ module wptr_ram_1r1w #(
     wptr_ram_bank_select #(
         .ROWS(ROWS),
         .WIDTH(WIDTH),
-        .SELECT_BITS(wptr_pkg::ram_select_bits(WIDTH, INPUT_REGISTER)),
         .SOURCES(ACCESS_GROUPS)
     ) u_bank_select (
         .clk(clk),

@@ -2,7 +2,6 @@
 module wptr_ram_bank_select #(
     parameter int unsigned ROWS = 2,
     parameter int unsigned WIDTH = 16,
-    parameter int unsigned SELECT_BITS = 16,
     parameter int unsigned SOURCES = 1,
     localparam int unsigned BANK_W = wptr_pkg::ram_index_width(ROWS)
 ) (
@@ -13,6 +12,9 @@ module wptr_ram_bank_select #(
     output logic [  WIDTH-1:0]             read_data
 );
 
+  // Every slice has its own copy of the row select, with or without the
+  // input register, to keep the select fanout small.
+  localparam int unsigned SELECT_BITS = wptr_pkg::RAM_PIN_LIMIT;
   localparam int unsigned SELECTS = wptr_pkg::ram_ceiling(WIDTH, SELECT_BITS);
 
   if (ROWS == 1) begin : g_single_row

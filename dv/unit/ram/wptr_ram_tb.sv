@@ -46,7 +46,7 @@ module wptr_ram_tb;
       .done(done[1])
   );
 
-  // Three rows of two columns with padding, bypass, one row select
+  // Three rows of two columns with padding, bypass, row selects from one source
   wptr_ram_1r1w_harness #(
       .DEPTH(300),
       .WIDTH(70),
