@@ -23,9 +23,9 @@ export SYNTH_MEMORY_MAX_BITS = 65536
 export ADDER_MAP_FILE =
 
 # HIERARCHY
-# Modules marked keep_hierarchy, the RAM row selects, are not flattened, and
-# the canonicalize step lets instances of one shape share a module, so ABC
-# maps each shape once instead of every slice in one flat netlist.
+# Modules marked keep_hierarchy (the 32-row multiplexers of the RAM row
+# selects) are not flattened, and the canonicalize step lets instances of one
+# shape share a module, so ABC maps each shape once.
 export SYNTH_CANONICALIZE_TCL = $(SYN_ROOT)/syn/share_modules.tcl
 
 # MACROS
