@@ -93,11 +93,11 @@ signal named ``..._sN`` belongs to the transaction in stage *N*.
    * - 0
      - Sequence number, stamps, decode, hash, ring claim
    * - 1 to 3
-     - First reads: index buckets, instrument, account, reference, order
-       storage for reports (slot from the handle)
-   * - 4 to 6
-     - Index compare, order storage for cancels and replaces, tick table and
-       the account entry's group and firm
+     - First reads: index buckets, instrument, account, reference, index
+       compare at 3
+   * - 3 to 6
+     - Order storage (slot from the handle or the index compare), tick table
+       and the account entry's group and firm
    * - 7
      - E: report effects forwarded, order view, arithmetic operands, group
        and firm lookup for the chosen levels
@@ -192,6 +192,38 @@ least 24 cycles earlier. The order unit keeps the slots allocated in the last
 24 cycles in a small window and treats a report naming one of them as stale.
 A working venue never meets this case.
 
+Order reads and what they see
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every RAM of the order unit takes its inputs through the wrapper's input
+register, so its read data comes one cycle later than the read latency
+alone would give. The reads are placed so that every result keeps its stage:
+
+- The index keys and lookup valid bits are read at stage 1 with a read
+  latency of 1, so the ways arrive at stage 3. The compare is not
+  registered, and its slot goes straight to the storage RAMs.
+- The creation and state words are presented at stage 3 with a read latency
+  of 2, so they arrive at E (stage 6).
+- The free-list stack takes a read latency of 1, so a stack read arrives two
+  cycles after it is presented.
+- The update valid bits are presented at stage 18 and arrive at stage 20.
+
+A read sees the writes presented in earlier cycles. The storage read at
+stage 3 therefore sees the commits of transactions 20 or more ahead, while
+E must see every transaction 19 or more ahead. Two rules close the gap:
+
+- Reports 1 to 19 ahead are forwarded at E.
+- A cancel or replace committed 19 ahead is taken from the history line. It
+  sets the pending flags, and a replace also gives the pending price, total
+  and extra reserve. A new order 19 ahead needs nothing, because a report
+  naming it is younger than 24 cycles and stale, and the index cannot yet
+  return its key.
+
+D-1 scans the history from 2 to 18 ahead on top of the state at E. The
+update read at stage 18 sees the valid-bit writes of transactions 5 or more
+ahead. Stage 20 merges the writes of the transactions 4, 3 and 2 ahead,
+oldest first, and the one ahead is covered by its two outcomes.
+
 State and RAMs
 --------------
 
@@ -275,44 +307,44 @@ instances.
      - ``wptr_order_index``
      - 2 tables x 8 ways x 16,384 x 100
      - 1R1W
-     - 2
+     - 1
      - fakeregfile_128x64, 128 x 2 = 256 each, 4,096
-     - Session, client ID, slot and generation per way
+     - Session, client ID, slot and generation per way, input register
    * - Index valid bits for lookup
      - ``wptr_order_index``
      - 2 x 2,048 x 64
      - 1R1W
-     - 2
+     - 1
      - fakeregfile_128x64, 16 x 1 = 16 each, 32
-     - Eight buckets a word, cleared by the init sweep
+     - Eight buckets a word, cleared by the init sweep, input register
    * - Index valid bits for update
      - ``wptr_order_index``
      - 2 x 2,048 x 64
      - 1R1W
      - 1
      - fakeregfile_128x64, 16 x 1 = 16 each, 32
-     - Same writes as the lookup copy, read at stage 19
+     - Same writes as the lookup copy, read at stage 18, input register
    * - Order creation fields
      - ``wptr_order``
      - 131,072 x 213
      - 1R1W
      - 2
      - fakeregfile_128x64, 1,024 x 4 = 4,096
-     - Written by the new order only
+     - Written by the new order only, input register
    * - Order state
      - ``wptr_order``
      - 131,072 x 380
      - 1R1W
      - 2
      - fakeregfile_128x64, 1,024 x 6 = 6,144
-     - Rewritten whole by every commit, no write mask
+     - Rewritten whole by every commit, no write mask, input register
    * - Free list
      - ``wptr_order_free``
      - 131,072 x 33
      - 1R1W
-     - 2
+     - 1
      - fakeregfile_128x64, 1,024 x 1 = 1,024
-     - Stack of slot and generation, never-used slots from a counter
+     - Stack of slot and generation, never-used slots from a counter, input register
    * - Session links, next
      - ``wptr_order_links``
      - 131,072 x 65

@@ -129,10 +129,10 @@ module wptr_order
   end
 
   // INDEX
-  logic index_hit_s4;
-  slot_t index_slot_s4;
-  generation_t index_generation_s4;
-  index_update_e index_update_s19;
+  logic index_hit_s3;
+  slot_t index_slot_s3;
+  generation_t index_generation_s3;
+  index_update_e index_update_s18;
   logic index_full_if_ahead_commits_s20;
   logic index_full_if_ahead_rejected_s20;
   logic index_commit_s22;
@@ -153,13 +153,13 @@ module wptr_order
       .lookup_client_order_id_s1(track_s1.client_order_id),
       .lookup_bucket0_s1(track_s1.bucket0),
       .lookup_bucket1_s1(track_s1.bucket1),
-      .index_hit_s4(index_hit_s4),
-      .index_slot_s4(index_slot_s4),
-      .index_generation_s4(index_generation_s4),
-      .update_s19(index_update_s19),
-      .update_bucket0_s19(track_q[STAGE_OP].bucket0),
-      .update_bucket1_s19(track_q[STAGE_OP].bucket1),
-      .update_location_s19(track_q[STAGE_OP].creation.location),
+      .index_hit_s3(index_hit_s3),
+      .index_slot_s3(index_slot_s3),
+      .index_generation_s3(index_generation_s3),
+      .update_s18(index_update_s18),
+      .update_bucket0_s18(track_q[STAGE_OCCUPANCY_READ].bucket0),
+      .update_bucket1_s18(track_q[STAGE_OCCUPANCY_READ].bucket1),
+      .update_location_s18(track_q[STAGE_OCCUPANCY_READ].creation.location),
       .index_full_if_ahead_commits_s20(index_full_if_ahead_commits_s20),
       .index_full_if_ahead_rejected_s20(index_full_if_ahead_rejected_s20),
       .decision_order_accept_s22(decision_order_accept_s22),
@@ -170,30 +170,33 @@ module wptr_order
   );
 
   always_comb begin
-    index_update_s19 = INDEX_KEEP;
-    if (track_q[STAGE_OP].valid) begin
-      if (track_q[STAGE_OP].kind == CLASS_NEW) begin
-        index_update_s19 = INDEX_INSERT;
-      end else if (track_q[STAGE_OP].report_applied && track_q[STAGE_OP].view.report_ends) begin
-        index_update_s19 = INDEX_REMOVE;
+    index_update_s18 = INDEX_KEEP;
+    if (track_q[STAGE_OCCUPANCY_READ].valid) begin
+      if (track_q[STAGE_OCCUPANCY_READ].kind == CLASS_NEW) begin
+        index_update_s18 = INDEX_INSERT;
+      end else if (track_q[STAGE_OCCUPANCY_READ].report_applied
+                   && track_q[STAGE_OCCUPANCY_READ].view.report_ends) begin
+        index_update_s18 = INDEX_REMOVE;
       end
     end
   end
 
-  // STAGE 4: STORAGE READ
-  order_track_t track_s4;
+  // STAGE 3: STORAGE READ
+  // The storage RAMs register their inputs, so the slot goes to them straight
+  // from the index compare.
+  order_track_t track_s3;
 
   always_comb begin
-    track_s4 = track_q[STAGE_STORE_READ];
-    track_s4.index_hit = index_hit_s4;
-    track_s4.index_slot = index_slot_s4;
-    track_s4.index_generation = index_generation_s4;
-    if (track_s4.kind == CLASS_REPORT || track_s4.kind == CLASS_STEP) begin
-      track_s4.slot = track_s4.handle.slot;
-    end else if (index_hit_s4) begin
-      track_s4.slot = index_slot_s4;
+    track_s3 = track_q[STAGE_STORE_READ];
+    track_s3.index_hit = index_hit_s3;
+    track_s3.index_slot = index_slot_s3;
+    track_s3.index_generation = index_generation_s3;
+    if (track_s3.kind == CLASS_REPORT || track_s3.kind == CLASS_STEP) begin
+      track_s3.slot = track_s3.handle.slot;
+    end else if (index_hit_s3) begin
+      track_s3.slot = index_slot_s3;
     end else begin
-      track_s4.slot = '0;
+      track_s3.slot = '0;
     end
   end
 
@@ -208,11 +211,12 @@ module wptr_order
   wptr_ram_1r1w #(
       .DEPTH(ORDER_SLOTS),
       .WIDTH(CREATION_W),
-      .READ_LATENCY(2)
+      .READ_LATENCY(2),
+      .INPUT_REGISTER(1'b1)
   ) u_creation_ram (
       .clk(clk),
-      .read_enable(track_s4.valid),
-      .read_address(track_s4.slot),
+      .read_enable(track_s3.valid),
+      .read_address(track_s3.slot),
       .read_data(creation_s6),
       .write_enable(creation_write_s22),
       .write_address(store_slot_s22),
@@ -222,11 +226,12 @@ module wptr_order
   wptr_ram_1r1w #(
       .DEPTH(ORDER_SLOTS),
       .WIDTH(STATE_W),
-      .READ_LATENCY(2)
+      .READ_LATENCY(2),
+      .INPUT_REGISTER(1'b1)
   ) u_state_ram (
       .clk(clk),
-      .read_enable(track_s4.valid),
-      .read_address(track_s4.slot),
+      .read_enable(track_s3.valid),
+      .read_address(track_s3.slot),
       .read_data(state_s6),
       .write_enable(store_write_s22),
       .write_address(store_slot_s22),
@@ -461,7 +466,7 @@ module wptr_order
     for (int stage = 1; stage < TRACK_LAST; stage++) begin
       track_next[stage] = stage == 1 ? track_s1 : track_q[stage];
     end
-    track_next[STAGE_STORE_READ] = track_s4;
+    track_next[STAGE_STORE_READ] = track_s3;
     track_next[STAGE_STORE_DATA] = track_e;
     track_next[STAGE_E] = track_s7;
     track_next[STAGE_YOUNG_PICK] = track_s18;

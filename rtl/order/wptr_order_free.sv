@@ -71,10 +71,13 @@ module wptr_order_free
   assign stack_address = refill_stack ? pool_slot_t'(stack_count_q - 1'b1) :
       pool_slot_t'(stack_count_q);
 
+  // The input register takes one of the two read cycles, so the wrapper's
+  // own latency is one.
   wptr_ram_1r1w #(
       .DEPTH(SLOTS),
       .WIDTH($bits(free_slot_t)),
-      .READ_LATENCY(STACK_READ_LATENCY)
+      .READ_LATENCY(STACK_READ_LATENCY - 1),
+      .INPUT_REGISTER(1'b1)
   ) u_stack_ram (
       .clk(clk),
       .read_enable(refill_stack),

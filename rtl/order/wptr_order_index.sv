@@ -15,14 +15,14 @@ module wptr_order_index
     input  client_id_t             lookup_client_order_id_s1,
     input  index_bucket_t          lookup_bucket0_s1,
     input  index_bucket_t          lookup_bucket1_s1,
-    output logic                   index_hit_s4,
-    output slot_t                  index_slot_s4,
-    output generation_t            index_generation_s4,
+    output logic                   index_hit_s3,
+    output slot_t                  index_slot_s3,
+    output generation_t            index_generation_s3,
     // occupancy and updates
-    input  index_update_e          update_s19,
-    input  index_bucket_t          update_bucket0_s19,
-    input  index_bucket_t          update_bucket1_s19,
-    input  index_location_t        update_location_s19,
+    input  index_update_e          update_s18,
+    input  index_bucket_t          update_bucket0_s18,
+    input  index_bucket_t          update_bucket1_s18,
+    input  index_location_t        update_location_s18,
     output logic                   index_full_if_ahead_commits_s20,
     output logic                   index_full_if_ahead_rejected_s20,
     input  logic                   decision_order_accept_s22,
@@ -89,11 +89,12 @@ module wptr_order_index
   // WRITES OF THE COMMITTING TRANSACTION
   bitmap_write_t bitmap_write[INDEX_TABLES];
   bitmap_write_t bitmap_write_q[INDEX_TABLES];
+  bitmap_write_t bitmap_write_q2[INDEX_TABLES];
   logic key_write;
   index_location_t key_write_location;
 
   // KEY LOOKUP
-  bitmap_address_t update_read_address_s19[INDEX_TABLES];
+  bitmap_address_t update_read_address_s18[INDEX_TABLES];
   bitmap_word_t update_word_s20[INDEX_TABLES];
   index_bucket_t lookup_bucket_s1[INDEX_TABLES];
   index_entry_t way_entry_s3[INDEX_TABLES][INDEX_WAYS];
@@ -118,7 +119,8 @@ module wptr_order_index
       wptr_ram_1r1w #(
           .DEPTH(INDEX_BUCKETS),
           .WIDTH(ENTRY_W),
-          .READ_LATENCY(2)
+          .READ_LATENCY(1),
+          .INPUT_REGISTER(1'b1)
       ) u_key_ram (
           .clk(clk),
           .read_enable(lookup_valid_s1),
@@ -132,11 +134,12 @@ module wptr_order_index
     end
 
     // Two copies of the valid bits: one for the key lookup and one for the
-    // occupancy read at stage 19, because both are read in every cycle.
+    // occupancy read at stage 18, because both are read in every cycle.
     wptr_ram_1r1w #(
         .DEPTH(BITMAP_WORDS),
         .WIDTH(BITMAP_WORD_W),
-        .READ_LATENCY(2)
+        .READ_LATENCY(1),
+        .INPUT_REGISTER(1'b1)
     ) u_lookup_bitmap_ram (
         .clk(clk),
         .read_enable(lookup_valid_s1),
@@ -150,11 +153,12 @@ module wptr_order_index
     wptr_ram_1r1w #(
         .DEPTH(BITMAP_WORDS),
         .WIDTH(BITMAP_WORD_W),
-        .READ_LATENCY(1)
+        .READ_LATENCY(1),
+        .INPUT_REGISTER(1'b1)
     ) u_update_bitmap_ram (
         .clk(clk),
-        .read_enable(update_s19 != INDEX_KEEP),
-        .read_address(update_read_address_s19[table_index]),
+        .read_enable(update_s18 != INDEX_KEEP),
+        .read_address(update_read_address_s18[table_index]),
         .read_data(update_word_s20[table_index]),
         .write_enable(table_write.valid),
         .write_address(table_write.address),
@@ -206,11 +210,9 @@ module wptr_order_index
     end
   end
 
-  always_ff @(posedge clk) begin
-    index_hit_s4 <= hit_s3;
-    index_slot_s4 <= hit_slot_s3;
-    index_generation_s4 <= hit_generation_s3;
-  end
+  assign index_hit_s3 = hit_s3;
+  assign index_slot_s3 = hit_slot_s3;
+  assign index_generation_s3 = hit_generation_s3;
 
   // OCCUPANCY READ
   typedef struct packed {
@@ -220,24 +222,27 @@ module wptr_order_index
     index_location_t location;
   } update_request_t;
 
+  update_request_t request_s19;
   update_request_t request_s20;
 
   always_comb begin
-    update_read_address_s19[0] = word_of(update_bucket0_s19);
-    update_read_address_s19[1] = word_of(update_bucket1_s19);
-    if (update_s19 == INDEX_REMOVE) begin
-      update_read_address_s19[update_location_s19.table_id] = word_of(update_location_s19.bucket);
+    update_read_address_s18[0] = word_of(update_bucket0_s18);
+    update_read_address_s18[1] = word_of(update_bucket1_s18);
+    if (update_s18 == INDEX_REMOVE) begin
+      update_read_address_s18[update_location_s18.table_id] = word_of(update_location_s18.bucket);
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      request_s19 <= '0;
       request_s20 <= '0;
     end else begin
-      request_s20.update   <= update_s19;
-      request_s20.bucket0  <= update_bucket0_s19;
-      request_s20.bucket1  <= update_bucket1_s19;
-      request_s20.location <= update_location_s19;
+      request_s19.update <= update_s18;
+      request_s19.bucket0 <= update_bucket0_s18;
+      request_s19.bucket1 <= update_bucket1_s18;
+      request_s19.location <= update_location_s18;
+      request_s20 <= request_s19;
     end
   end
 
@@ -273,7 +278,11 @@ module wptr_order_index
     for (int table_index = 0; table_index < INDEX_TABLES; table_index++) begin
       bucket = table_index == 0 ? request_s20.bucket0 : request_s20.bucket1;
       address = request_word(request_s20, table_index);
+      // The read was presented at stage 18, so it misses the writes of the
+      // last three cycles. They are merged oldest first.
       word_s20[table_index] = update_word_s20[table_index];
+      word_s20[table_index] =
+          merge_write(word_s20[table_index], address, bitmap_write_q2[table_index]);
       word_s20[table_index] =
           merge_write(word_s20[table_index], address, bitmap_write_q[table_index]);
       word_s20[table_index] =
@@ -380,10 +389,12 @@ module wptr_order_index
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int table_index = 0; table_index < INDEX_TABLES; table_index++) begin
-        bitmap_write_q[table_index] <= '0;
+        bitmap_write_q[table_index]  <= '0;
+        bitmap_write_q2[table_index] <= '0;
       end
     end else begin
-      bitmap_write_q <= bitmap_write;
+      bitmap_write_q  <= bitmap_write;
+      bitmap_write_q2 <= bitmap_write_q;
     end
   end
 

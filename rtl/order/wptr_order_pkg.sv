@@ -15,8 +15,9 @@ package wptr_order_pkg;
 
   // PIPELINE
   // Stage numbers are cycles after sequencing, as everywhere in the gate.
-  localparam int unsigned STAGE_STORE_READ = 4;
+  localparam int unsigned STAGE_STORE_READ = 3;
   localparam int unsigned STAGE_STORE_DATA = 6;  // E logic, result registered into stage 7
+  localparam int unsigned STAGE_OCCUPANCY_READ = 18;
   localparam int unsigned STAGE_YOUNG_PICK = 18;
   localparam int unsigned STAGE_OP = 19;
   localparam int unsigned STAGE_COMMIT = 22;
@@ -27,10 +28,14 @@ package wptr_order_pkg;
   localparam int unsigned YOUNG_SPAN = 21;
   localparam int unsigned YOUNG_LAST = STAGE_YOUNG_PICK + YOUNG_SPAN;
 
-  // Storage reads see writes of transactions at least this far ahead.
-  localparam int unsigned STORE_SEEN = STAGE_COMMIT - STAGE_STORE_READ + 1;
+  // The storage read sees writes of transactions at least STORE_READ_SEEN
+  // ahead. E adds the flags of the setter one closer from the history, so
+  // the state at E is as of every transaction at least STORE_SEEN ahead.
+  // Reports closer than the read are forwarded.
+  localparam int unsigned STORE_READ_SEEN = STAGE_COMMIT - STAGE_STORE_READ + 1;
+  localparam int unsigned STORE_SEEN = STORE_READ_SEEN - 1;
   localparam int unsigned FORWARD_FIRST = STAGE_STORE_DATA + 1;
-  localparam int unsigned FORWARD_LAST = STAGE_STORE_DATA + STORE_SEEN - 1;
+  localparam int unsigned FORWARD_LAST = STAGE_STORE_DATA + STORE_READ_SEEN - 1;
 
   // Reports must be this many cycles younger than the new order they name
   // and than the cancel or replace that set the flag they answer.
@@ -200,11 +205,10 @@ package wptr_order_pkg;
     // stage 1: young-order window
     logic [YOUNG_SPAN:1] young_match;
     logic [YOUNG_SPAN:1] young_header;
-    // stage 3: index
+    // stage 3: index and storage read
     logic                index_hit;
     slot_t               index_slot;
     generation_t         index_generation;
-    // stage 4: storage read
     slot_t               slot;
     // stage 6: E
     order_view_t         view;

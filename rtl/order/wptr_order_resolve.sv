@@ -18,6 +18,32 @@ module wptr_order_resolve
   // storage read, so it is already seen as free.
   localparam int unsigned YOUNG_SLOT_LAST = STAGE_STORE_DATA + REPORT_MIN_AGE - 1;
   localparam int unsigned YOUNG_FLAG_FIRST = STAGE_STORE_DATA + STORE_SEEN;
+  localparam int unsigned LATE_SETTER = STAGE_STORE_DATA + STORE_SEEN;
+
+  // STORED FLAGS
+  // The commit just behind the storage read is not in the read data. Only a
+  // setter changes the flags, and reports are forwarded, so its flags are
+  // taken from the history.
+  order_flags_t stored;
+
+  always_comb begin
+    stored.cancel_pending  = state_s6.cancel_pending;
+    stored.replace_pending = state_s6.replace_pending;
+    stored.pending_price   = state_s6.pending_price;
+    stored.pending_total   = state_s6.pending_total;
+    stored.extra_notional  = state_s6.extra_notional;
+    if (history[LATE_SETTER].slot == track_s6.slot) begin
+      if (history[LATE_SETTER].set_cancel) begin
+        stored.cancel_pending = 1'b1;
+      end
+      if (history[LATE_SETTER].set_replace) begin
+        stored.replace_pending = 1'b1;
+        stored.pending_price   = history[LATE_SETTER].pending_price;
+        stored.pending_total   = history[LATE_SETTER].pending_total;
+        stored.extra_notional  = history[LATE_SETTER].extra_notional;
+      end
+    end
+  end
 
   // STATE AS OF THIS TRANSACTION
   order_forward_t current;
@@ -55,8 +81,8 @@ module wptr_order_resolve
 
     touched = {1'b0, track_s6.slot} < untouched;
     live = touched && current.live;
-    cancel_pending = state_s6.cancel_pending && !clear_cancel;
-    replace_pending = state_s6.replace_pending && !clear_replace;
+    cancel_pending = stored.cancel_pending && !clear_cancel;
+    replace_pending = stored.replace_pending && !clear_replace;
 
     young_slot = 1'b0;
     young_cancel = 1'b0;
@@ -132,7 +158,7 @@ module wptr_order_resolve
     end
 
     report_ends = report_applied && (track_s6.report.fill && track_s6.quantity >= remaining
-        || track_s6.report.replace_ack && state_s6.pending_total <= current.filled
+        || track_s6.report.replace_ack && stored.pending_total <= current.filled
         || track_s6.report.canceled || track_s6.report.rejected);
   end
 
@@ -147,8 +173,8 @@ module wptr_order_resolve
         && !track_s6.report.new_ack;
     report_effect.live = !report_ends;
     report_effect.generation = report_ends ? current.generation + 1'b1 : current.generation;
-    report_effect.price = switch_price ? state_s6.pending_price : current.price;
-    report_effect.total = switch_price ? state_s6.pending_total : current.total;
+    report_effect.price = switch_price ? stored.pending_price : current.price;
+    report_effect.total = switch_price ? stored.pending_total : current.total;
     report_effect.filled = track_s6.report.fill ? current.filled + track_s6.quantity :
         current.filled;
     report_effect.clear_cancel = report_ends || track_s6.report.cancel_reject;
@@ -178,9 +204,9 @@ module wptr_order_resolve
     track_e.state.filled = current.filled;
     track_e.state.cancel_pending = cancel_pending;
     track_e.state.replace_pending = replace_pending;
-    track_e.state.pending_price = state_s6.pending_price;
-    track_e.state.pending_total = state_s6.pending_total;
-    track_e.state.extra_notional = state_s6.extra_notional;
+    track_e.state.pending_price = stored.pending_price;
+    track_e.state.pending_total = stored.pending_total;
+    track_e.state.extra_notional = stored.extra_notional;
     track_e.base_live = index_base || base_from_handle;
     track_e.base_mismatch = track_s6.kind == CLASS_STEP ?
         creation_s6.session != track_s6.session :
@@ -208,8 +234,8 @@ module wptr_order_resolve
       track_e.view.total = current.total;
       track_e.view.filled = current.filled;
       if (replace_pending) begin
-        track_e.view.pending_price = state_s6.pending_price;
-        track_e.view.pending_total = state_s6.pending_total;
+        track_e.view.pending_price = stored.pending_price;
+        track_e.view.pending_total = stored.pending_total;
       end
     end else if (lookup && young_any) begin
       track_e.view.base_kind = BASE_YOUNG;

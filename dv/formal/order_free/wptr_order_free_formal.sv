@@ -133,6 +133,7 @@ module wptr_order_free_formal
   logic [COUNT_BITS-1:0] fresh_held;
   logic fresh_in_order;
   logic [COUNT_BITS:0] pool_size;
+  logic [ENTRY_W-1:0] stack_entry;
 
   always_comb begin
     tag_copies = (COUNT_BITS + 1)'(COUNT_BITS'(tag) >= u_free.fresh_next_q);
@@ -154,21 +155,27 @@ module wptr_order_free_formal
       end
     end
 
+    // A push waits a cycle in the RAM input register before it is in the
+    // array, and a stack read waits there a cycle before it is read out.
     for (int index = 0; index < SLOTS; index++) begin
-      if (index < int'(u_free.stack_count_q) &&
-          u_free.u_stack_ram.g_flops.memory_q[index][ENTRY_W-1-:SLOT_BITS] == tag) begin
+      stack_entry = u_free.u_stack_ram.g_flops.memory_q[index];
+      if (u_free.u_stack_ram.g_flops.array_write_enable &&
+          u_free.u_stack_ram.g_flops.array_write_address == SLOT_BITS'(index)) begin
+        stack_entry = u_free.u_stack_ram.g_flops.array_write_data;
+      end
+      if (index < int'(u_free.stack_count_q) && stack_entry[ENTRY_W-1-:SLOT_BITS] == tag) begin
         tag_copies   = tag_copies + 1'b1;
         tag_returned = 1'b1;
       end
     end
 
-    if (u_free.read_valid_q[0] && u_free.u_stack_ram.read_data_s1[ENTRY_W-1-:SLOT_BITS] == tag)
-    begin
+    if (u_free.read_valid_q[0] && u_free.u_stack_ram.g_flops.memory_q[
+        u_free.u_stack_ram.g_flops.array_read_address][ENTRY_W-1-:SLOT_BITS] == tag) begin
       tag_copies   = tag_copies + 1'b1;
       tag_returned = 1'b1;
     end
-    if (u_free.read_valid_q[1] &&
-        u_free.u_stack_ram.g_latency_2.read_data_s2[ENTRY_W-1-:SLOT_BITS] == tag) begin
+    if (u_free.read_valid_q[1] && u_free.u_stack_ram.read_data_s1[ENTRY_W-1-:SLOT_BITS] == tag)
+    begin
       tag_copies   = tag_copies + 1'b1;
       tag_returned = 1'b1;
     end
@@ -199,9 +206,21 @@ module wptr_order_free_formal
                    allocated_count_q <= COUNT_BITS'(SLOTS) &&
                    u_free.inflight_q == 2'(u_free.read_valid_q[0]) + 2'(u_free.read_valid_q[1])));
 
-  // The read register of the stack RAM follows the read it holds
+  // The input register of the stack RAM holds the last cycle's access. A
+  // read there has already taken its entry off the stack. A write there is
+  // the top entry, except that a pop in the reset cycle can make a free write
+  // look like a push to the stack, which then lands on the empty stack.
   assert property (@(posedge clk) !rst_n ||
-                   u_free.u_stack_ram.g_latency_2.read_valid_s1 == u_free.read_valid_q[0]);
+                   u_free.u_stack_ram.array_read_enable == u_free.read_valid_q[0]);
+
+  assert property (@(posedge clk) !rst_n || !u_free.read_valid_q[0] ||
+                   COUNT_BITS'(u_free.u_stack_ram.g_flops.array_read_address) ==
+                   u_free.stack_count_q);
+
+  assert property (@(posedge clk) !rst_n || !u_free.u_stack_ram.g_flops.array_write_enable ||
+                   (!u_free.read_valid_q[0] && (u_free.stack_count_q == '0 ||
+                    COUNT_BITS'(u_free.u_stack_ram.g_flops.array_write_address) ==
+                    u_free.stack_count_q - 1'b1)));
 
   // Stack reads start only once the never-used slots are spent
   assert property (@(posedge clk) !rst_n || u_free.inflight_q == '0 ||
