@@ -52,11 +52,29 @@ module wptr_order
   end
 
   // PIPELINE STATE
-  order_track_t track_q[2:TRACK_LAST];
-  order_track_t track_next[1:TRACK_LAST-1];
+  order_track_t track_q[2:STAGE_STORE_DATA];
+  order_late_t late_q[STAGE_E:TRACK_LAST];
+  logic [STAGE_STORE_DATA:2] track_valid_q;
+  logic [TRACK_LAST:STAGE_E] late_valid_q;
+  // verilator lint_off UNUSEDSIGNAL
+  order_track_t track_data_q[2:STAGE_STORE_DATA];  // valid bit unused
+  order_late_t late_data_q[STAGE_E:TRACK_LAST];  // valid bit unused
+  // verilator lint_on UNUSEDSIGNAL
+  order_late_t late_next[STAGE_STORE_DATA:TRACK_LAST-1];
+  order_view_t view_q;  // stage 7
   order_young_t young_q[2:YOUNG_LAST];
   order_forward_t forward_q[FORWARD_FIRST:FORWARD_LAST];
   order_history_t history_q[HISTORY_FIRST:HISTORY_LAST];
+  logic [YOUNG_LAST:2] young_new_q;
+  logic [FORWARD_LAST:FORWARD_FIRST] forward_valid_q;
+  logic [HISTORY_LAST:HISTORY_FIRST] history_created_q;
+  logic [HISTORY_LAST:HISTORY_FIRST] history_set_cancel_q;
+  logic [HISTORY_LAST:HISTORY_FIRST] history_set_replace_q;
+  // verilator lint_off UNUSEDSIGNAL
+  order_young_t young_data_q[2:YOUNG_LAST];  // new-order bit unused
+  order_forward_t forward_data_q[FORWARD_FIRST:FORWARD_LAST];  // valid bit unused
+  order_history_t history_data_q[HISTORY_FIRST:HISTORY_LAST];  // effect bits unused
+  // verilator lint_on UNUSEDSIGNAL
   order_history_t history_s22;
 
   // STAGE 1: DECODE AND YOUNG-ORDER MATCH
@@ -157,9 +175,9 @@ module wptr_order
       .index_slot_s3(index_slot_s3),
       .index_generation_s3(index_generation_s3),
       .update_s18(index_update_s18),
-      .update_bucket0_s18(track_q[STAGE_OCCUPANCY_READ].bucket0),
-      .update_bucket1_s18(track_q[STAGE_OCCUPANCY_READ].bucket1),
-      .update_location_s18(track_q[STAGE_OCCUPANCY_READ].creation.location),
+      .update_bucket0_s18(late_q[STAGE_OCCUPANCY_READ].bucket0),
+      .update_bucket1_s18(late_q[STAGE_OCCUPANCY_READ].bucket1),
+      .update_location_s18(late_q[STAGE_OCCUPANCY_READ].location),
       .index_full_if_ahead_commits_s20(index_full_if_ahead_commits_s20),
       .index_full_if_ahead_rejected_s20(index_full_if_ahead_rejected_s20),
       .decision_order_accept_s22(decision_order_accept_s22),
@@ -171,11 +189,11 @@ module wptr_order
 
   always_comb begin
     index_update_s18 = INDEX_KEEP;
-    if (track_q[STAGE_OCCUPANCY_READ].valid) begin
-      if (track_q[STAGE_OCCUPANCY_READ].kind == CLASS_NEW) begin
+    if (late_q[STAGE_OCCUPANCY_READ].valid) begin
+      if (late_q[STAGE_OCCUPANCY_READ].kind == CLASS_NEW) begin
         index_update_s18 = INDEX_INSERT;
-      end else if (track_q[STAGE_OCCUPANCY_READ].report_applied
-                   && track_q[STAGE_OCCUPANCY_READ].view.report_ends) begin
+      end else if (late_q[STAGE_OCCUPANCY_READ].report_applied
+                   && late_q[STAGE_OCCUPANCY_READ].report_ends) begin
         index_update_s18 = INDEX_REMOVE;
       end
     end
@@ -239,7 +257,9 @@ module wptr_order
   );
 
   // STAGE 6: E
-  order_track_t track_e;
+  order_view_t view_e;
+  order_late_t late_e;
+  order_forward_t forward_e;
   logic free_head_valid;
   slot_t free_head_slot;
   generation_t free_head_generation;
@@ -253,36 +273,38 @@ module wptr_order
       .young(young_q[FORWARD_FIRST:FORWARD_FIRST+YOUNG_SPAN-1]),
       .history(history_q),
       .untouched(free_untouched),
-      .track_e(track_e)
+      .view_e(view_e),
+      .late_e(late_e),
+      .forward_e(forward_e)
   );
 
-  assign order_decision_view_s7 = track_q[STAGE_E].view;
+  assign order_decision_view_s7 = view_q;
 
   // STAGE 7: ATTRIBUTES OF A NEW ORDER
-  order_track_t track_s7;
+  order_late_t late_s7;
 
   always_comb begin
-    track_s7 = track_q[STAGE_E];
-    track_s7.group = account_decision_attr_s7.group;
-    track_s7.firm = account_decision_attr_s7.firm;
-    track_s7.m9 = instrument_decision_attr_s7.m9;
+    late_s7 = late_q[STAGE_E];
+    late_s7.group = account_decision_attr_s7.group;
+    late_s7.firm = account_decision_attr_s7.firm;
+    late_s7.m9 = instrument_decision_attr_s7.m9;
   end
 
   // STAGE 18: YOUNG BASE CANDIDATE
   // A young base is the accepted new order among the window matches. All of
   // them are decided by stage 19. The one three cycles ahead is decided only
   // in stage 19, so it is kept as the fallback candidate.
-  order_track_t track_s18;
+  order_late_t late_s18;
 
   always_comb begin
-    order_track_t track;
+    order_late_t track;
     logic certain;
     logic [4:0] distance_found;
     quantity_t base_total;
     // verilator lint_off UNUSEDSIGNAL
     order_young_t candidate;
     // verilator lint_on UNUSEDSIGNAL
-    track = track_q[STAGE_YOUNG_PICK];
+    track = late_q[STAGE_YOUNG_PICK];
     certain = 1'b0;
     distance_found = '0;
     for (int distance = YOUNG_SPAN; distance >= 4; distance--) begin
@@ -301,26 +323,25 @@ module wptr_order
     track.young_header_match = distance_found != '0 && track.young_header[distance_found];
     track.young_price = candidate.price;
     track.young_quantity = candidate.quantity;
-    track.young_quantity = candidate.quantity;
-    base_total = track.base_live ? track.state.total : candidate.quantity;
+    base_total = track.base_live ? track.base_total : candidate.quantity;
     track.extra_quantity = track.quantity > base_total ? track.quantity - base_total : '0;
-    track_s18 = track;
+    late_s18 = track;
   end
 
   // STAGE 19: EXPOSURE OPERATION
-  order_track_t track_s19;
+  order_late_t late_s19;
 
   always_comb begin
-    track_s19 = track_q[STAGE_OP];
-    track_s19.young_found = track_s19.young_certain
-        || track_s19.young_distance == 5'd3 && history_s22.created;
+    late_s19 = late_q[STAGE_OP];
+    late_s19.young_found = late_s19.young_certain
+        || late_s19.young_distance == 5'd3 && history_s22.created;
   end
 
   always_comb begin
     // verilator lint_off UNUSEDSIGNAL
-    order_track_t track;
+    order_late_t track;
     // verilator lint_on UNUSEDSIGNAL
-    track = track_s19;
+    track = late_s19;
     order_position_op_s19 = '0;
     if (track.valid) begin
       case (track.kind)
@@ -348,14 +369,14 @@ module wptr_order
           if (track.report_applied) begin
             order_position_op_s19.valid = 1'b1;
             order_position_op_s19.kind  = EXPOSURE_APPLY;
-            order_position_op_s19.side  = track.creation.side;
+            order_position_op_s19.side  = track.base_side;
             if (track.report.fill) begin
-              order_position_op_s19.notional_mode = track.view.report_ends ? NOTIONAL_RELEASE_B :
+              order_position_op_s19.notional_mode = track.report_ends ? NOTIONAL_RELEASE_B :
                   NOTIONAL_RELEASE_A;
-              order_position_op_s19.net_change = track.creation.side == SIDE_BUY ?
+              order_position_op_s19.net_change = track.base_side == SIDE_BUY ?
                   (POSITION_W + 1)'(track.quantity) : -(POSITION_W + 1)'(track.quantity);
             end else if (track.report.replace_ack) begin
-              order_position_op_s19.notional_mode = track.view.report_ends ? NOTIONAL_RELEASE_B :
+              order_position_op_s19.notional_mode = track.report_ends ? NOTIONAL_RELEASE_B :
                   NOTIONAL_SETTLE;
             end else if (track.report.canceled || track.report.rejected) begin
               order_position_op_s19.notional_mode = NOTIONAL_RELEASE_B;
@@ -375,14 +396,14 @@ module wptr_order
   end
 
   // STAGE 20: D-1
-  order_track_t track_d1;
+  order_late_t late_d1;
   live_count_t live_count_q;
   logic new_commit_s22;
   logic end_commit_s22;
 
   wptr_order_decide u_decide (
-      .track_s20(track_q[STAGE_D1]),
-      .track_s21(track_q[STAGE_D]),
+      .track_s20(late_q[STAGE_D1]),
+      .track_s21(late_q[STAGE_D]),
       .history_s22(history_s22),
       .history(history_q),
       .extra_notional_s21(position_order_extra_notional_s21),
@@ -391,28 +412,28 @@ module wptr_order
       .live_decrement_s22(end_commit_s22),
       .index_full_if_ahead_commits_s20(index_full_if_ahead_commits_s20),
       .index_full_if_ahead_rejected_s20(index_full_if_ahead_rejected_s20),
-      .track_d1(track_d1),
+      .track_d1(late_d1),
       .apply_s20(order_position_apply_s20)
   );
 
   // STAGE 21: OUTCOME OF THE TRANSACTION AHEAD
-  order_track_t track_s21;
+  order_late_t late_s21;
 
-  assign order_decision_vote_s21 = track_q[STAGE_D].vote;
+  assign order_decision_vote_s21 = late_q[STAGE_D].vote;
 
   always_comb begin
-    track_s21 = track_q[STAGE_D];
-    track_s21.flags = decision_order_accept_s22 ? track_s21.flags_if_ahead_commits :
-        track_s21.flags_if_ahead_rejected;
+    late_s21 = late_q[STAGE_D];
+    late_s21.flags = decision_order_accept_s22 ? late_s21.flags_if_ahead_commits :
+        late_s21.flags_if_ahead_rejected;
   end
 
   // STAGE 22: COMMIT
-  order_track_t track_s22;
+  order_late_t track_s22;
   // verilator lint_off UNUSEDSIGNAL
   logic setter_commit_s22;  // checked by the bound checker
   // verilator lint_on UNUSEDSIGNAL
 
-  assign track_s22 = track_q[STAGE_COMMIT];
+  assign track_s22 = late_q[STAGE_COMMIT];
   assign index_commit_s22 = new_commit_s22 || end_commit_s22;
 
   wptr_order_commit u_commit (
@@ -444,7 +465,7 @@ module wptr_order
       .pop_s22(new_commit_s22),
       .push_s22(end_commit_s22),
       .push_slot_s22(track_s22.slot),
-      .push_generation_s22(track_s22.forward.generation),
+      .push_generation_s22(track_s22.effect.generation),
       .head_valid(free_head_valid),
       .head_slot(free_head_slot),
       .head_generation(free_head_generation),
@@ -462,78 +483,162 @@ module wptr_order
   assign order_csr_live_count = live_count_q;
 
   // TRACK REGISTERS
+  // Only the valid bits are reset. The rest of a stage loads when a valid
+  // transaction enters it.
+  order_track_t track_next[1:STAGE_STORE_DATA-1];
+
   always_comb begin
-    for (int stage = 1; stage < TRACK_LAST; stage++) begin
+    for (int stage = 1; stage < STAGE_STORE_DATA; stage++) begin
       track_next[stage] = stage == 1 ? track_s1 : track_q[stage];
     end
     track_next[STAGE_STORE_READ] = track_s3;
-    track_next[STAGE_STORE_DATA] = track_e;
-    track_next[STAGE_E] = track_s7;
-    track_next[STAGE_YOUNG_PICK] = track_s18;
-    track_next[STAGE_OP] = track_s19;
-    track_next[STAGE_D1] = track_d1;
-    track_next[STAGE_D] = track_s21;
+  end
+
+  always_comb begin
+    for (int stage = STAGE_STORE_DATA; stage < TRACK_LAST; stage++) begin
+      late_next[stage] = stage == STAGE_STORE_DATA ? late_e : late_q[stage];
+    end
+    late_next[STAGE_E] = late_s7;
+    late_next[STAGE_YOUNG_PICK] = late_s18;
+    late_next[STAGE_OP] = late_s19;
+    late_next[STAGE_D1] = late_d1;
+    late_next[STAGE_D] = late_s21;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int stage = 2; stage <= TRACK_LAST; stage++) begin
-        track_q[stage] <= '0;
-      end
+      track_valid_q <= '0;
+      late_valid_q  <= '0;
     end else begin
-      for (int stage = 2; stage <= TRACK_LAST; stage++) begin
-        track_q[stage] <= track_next[stage-1];
+      for (int stage = 2; stage <= STAGE_STORE_DATA; stage++) begin
+        track_valid_q[stage] <= track_next[stage-1].valid;
       end
+      for (int stage = STAGE_E; stage <= TRACK_LAST; stage++) begin
+        late_valid_q[stage] <= late_next[stage-1].valid;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int stage = 2; stage <= STAGE_STORE_DATA; stage++) begin
+      if (track_next[stage-1].valid) begin
+        track_data_q[stage] <= track_next[stage-1];
+      end
+    end
+    for (int stage = STAGE_E; stage <= TRACK_LAST; stage++) begin
+      if (late_next[stage-1].valid) begin
+        late_data_q[stage] <= late_next[stage-1];
+      end
+    end
+    if (late_e.valid) begin
+      view_q <= view_e;
+    end
+  end
+
+  always_comb begin
+    for (int stage = 2; stage <= STAGE_STORE_DATA; stage++) begin
+      track_q[stage] = track_data_q[stage];
+      track_q[stage].valid = track_valid_q[stage];
+    end
+    for (int stage = STAGE_E; stage <= TRACK_LAST; stage++) begin
+      late_q[stage] = late_data_q[stage];
+      late_q[stage].valid = late_valid_q[stage];
     end
   end
 
   // YOUNG-ORDER WINDOW
+  // An entry holds data only while its new-order bit is set.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int stage = 2; stage <= YOUNG_LAST; stage++) begin
-        young_q[stage] <= '0;
-      end
+      young_new_q <= '0;
     end else begin
-      young_q[2].new_order <= track_s1.kind == CLASS_NEW;
-      young_q[2].session <= track_s1.session;
-      young_q[2].client_order_id <= track_s1.client_order_id;
-      young_q[2].account <= track_s1.account;
-      young_q[2].instrument <= track_s1.instrument;
-      young_q[2].side <= track_s1.side;
-      young_q[2].venue <= track_s1.venue;
-      young_q[2].price <= track_s1.price;
-      young_q[2].quantity <= track_s1.quantity;
-      young_q[2].group <= '0;
-      young_q[2].firm <= '0;
-      young_q[2].m9 <= '0;
-      for (int stage = 3; stage <= YOUNG_LAST; stage++) begin
-        young_q[stage] <= young_q[stage-1];
+      young_new_q <= {young_new_q[YOUNG_LAST-1:2], track_s1.kind == CLASS_NEW};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (track_s1.kind == CLASS_NEW) begin
+      young_data_q[2].session <= track_s1.session;
+      young_data_q[2].client_order_id <= track_s1.client_order_id;
+      young_data_q[2].account <= track_s1.account;
+      young_data_q[2].instrument <= track_s1.instrument;
+      young_data_q[2].side <= track_s1.side;
+      young_data_q[2].venue <= track_s1.venue;
+      young_data_q[2].price <= track_s1.price;
+      young_data_q[2].quantity <= track_s1.quantity;
+      young_data_q[2].group <= '0;
+      young_data_q[2].firm <= '0;
+      young_data_q[2].m9 <= '0;
+    end
+    for (int stage = 3; stage <= YOUNG_LAST; stage++) begin
+      if (young_new_q[stage-1]) begin
+        young_data_q[stage] <= young_data_q[stage-1];
       end
-      young_q[STAGE_E+1].group <= track_s7.group;
-      young_q[STAGE_E+1].firm <= track_s7.firm;
-      young_q[STAGE_E+1].m9 <= track_s7.m9;
+    end
+    if (young_new_q[STAGE_E]) begin
+      young_data_q[STAGE_E+1].group <= late_s7.group;
+      young_data_q[STAGE_E+1].firm <= late_s7.firm;
+      young_data_q[STAGE_E+1].m9 <= late_s7.m9;
+    end
+  end
+
+  always_comb begin
+    for (int stage = 2; stage <= YOUNG_LAST; stage++) begin
+      young_q[stage] = young_data_q[stage];
+      young_q[stage].new_order = young_new_q[stage];
     end
   end
 
   // REPORT EFFECTS AND DECIDED EFFECTS
+  // Only the valid and effect bits are reset. Data loads with them.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int stage = FORWARD_FIRST; stage <= FORWARD_LAST; stage++) begin
-        forward_q[stage] <= '0;
-      end
-      for (int stage = HISTORY_FIRST; stage <= HISTORY_LAST; stage++) begin
-        history_q[stage] <= '0;
-      end
+      forward_valid_q <= '0;
+      history_created_q <= '0;
+      history_set_cancel_q <= '0;
+      history_set_replace_q <= '0;
     end else begin
-      forward_q[FORWARD_FIRST] <= track_e.forward;
-      forward_q[FORWARD_FIRST].valid <= track_e.valid && track_e.forward.valid;
-      for (int stage = FORWARD_FIRST + 1; stage <= FORWARD_LAST; stage++) begin
-        forward_q[stage] <= forward_q[stage-1];
+      forward_valid_q <= {forward_valid_q[FORWARD_LAST-1:FORWARD_FIRST], forward_e.valid};
+      history_created_q <= {history_created_q[HISTORY_LAST-1:HISTORY_FIRST], history_s22.created};
+      history_set_cancel_q <= {
+        history_set_cancel_q[HISTORY_LAST-1:HISTORY_FIRST], history_s22.set_cancel
+      };
+      history_set_replace_q <= {
+        history_set_replace_q[HISTORY_LAST-1:HISTORY_FIRST], history_s22.set_replace
+      };
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (forward_e.valid) begin
+      forward_data_q[FORWARD_FIRST] <= forward_e;
+    end
+    for (int stage = FORWARD_FIRST + 1; stage <= FORWARD_LAST; stage++) begin
+      if (forward_valid_q[stage-1]) begin
+        forward_data_q[stage] <= forward_data_q[stage-1];
       end
-      history_q[HISTORY_FIRST] <= history_s22;
-      for (int stage = HISTORY_FIRST + 1; stage <= HISTORY_LAST; stage++) begin
-        history_q[stage] <= history_q[stage-1];
+    end
+    if (history_s22.created || history_s22.set_cancel || history_s22.set_replace) begin
+      history_data_q[HISTORY_FIRST] <= history_s22;
+    end
+    for (int stage = HISTORY_FIRST + 1; stage <= HISTORY_LAST; stage++) begin
+      if (history_created_q[stage-1] || history_set_cancel_q[stage-1]
+          || history_set_replace_q[stage-1]) begin
+        history_data_q[stage] <= history_data_q[stage-1];
       end
+    end
+  end
+
+  always_comb begin
+    for (int stage = FORWARD_FIRST; stage <= FORWARD_LAST; stage++) begin
+      forward_q[stage] = forward_data_q[stage];
+      forward_q[stage].valid = forward_valid_q[stage];
+    end
+    for (int stage = HISTORY_FIRST; stage <= HISTORY_LAST; stage++) begin
+      history_q[stage] = history_data_q[stage];
+      history_q[stage].created = history_created_q[stage];
+      history_q[stage].set_cancel = history_set_cancel_q[stage];
+      history_q[stage].set_replace = history_set_replace_q[stage];
     end
   end
 

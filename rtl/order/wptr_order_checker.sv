@@ -6,7 +6,7 @@ module wptr_order_checker
     input logic            clk,
     input logic            rst_n,
     input order_track_t    track_s1,
-    input order_track_t    track_c,
+    input order_late_t     track_c,
     input logic            decision_order_accept_s22,
     input logic            new_commit_s22,
     input logic            end_commit_s22,
@@ -88,13 +88,12 @@ module wptr_order_checker
       if (end_commit_s22) begin
         assert (shadow_live[track_c.slot])
         else $error("slot %0d ended while free", track_c.slot);
-        assert (way_owner[track_c.creation.location.table_id][track_c.creation.location.bucket]
-                [track_c.creation.location.way] == int'(track_c.slot))
+        assert (way_owner[track_c.location.table_id][track_c.location.bucket]
+                [track_c.location.way] == int'(track_c.slot))
         else $error("slot %0d removed from a way it does not own", track_c.slot);
         shadow_live[track_c.slot] <= 1'b0;
         shadow_generation[track_c.slot] <= shadow_generation[track_c.slot] + 1'b1;
-        way_owner[track_c.creation.location.table_id][track_c.creation.location.bucket]
-            [track_c.creation.location.way] <= -1;
+        way_owner[track_c.location.table_id][track_c.location.bucket][track_c.location.way] <= -1;
       end
       if (store_write_s22 && !new_commit_s22) begin
         assert (shadow_live[store_slot_s22])

@@ -5,7 +5,7 @@ module wptr_order_commit
   import wptr_order_links_pkg::*;
 (
     // verilator lint_off UNUSEDSIGNAL
-    input  order_track_t    track_s22,
+    input  order_late_t     track_s22,
     // verilator lint_on UNUSEDSIGNAL
     input  logic            decision_order_accept_s22,
     input  extra_notional_t extra_notional_s22,
@@ -34,7 +34,7 @@ module wptr_order_commit
   assign setter_commit_s22 = track_s22.valid && decision_order_accept_s22
       && track_s22.target_valid && (track_s22.setter.set_cancel || track_s22.setter.set_replace);
   assign report_commit_s22 = track_s22.valid && track_s22.report_applied;
-  assign end_commit_s22 = report_commit_s22 && track_s22.view.report_ends;
+  assign end_commit_s22 = report_commit_s22 && track_s22.report_ends;
   assign store_write_s22 = new_commit_s22 || setter_commit_s22 || report_commit_s22;
 
   // STATE WORD
@@ -51,10 +51,10 @@ module wptr_order_commit
       store_slot_s22 = track_s22.setter.slot;
       state_write_s22.live = 1'b1;
       state_write_s22.generation = track_s22.base_handle.generation;
-      state_write_s22.price = track_s22.young_base ? track_s22.young_price : track_s22.state.price;
+      state_write_s22.price = track_s22.young_base ? track_s22.young_price : track_s22.base_price;
       state_write_s22.total = track_s22.young_base ? track_s22.young_quantity :
-          track_s22.state.total;
-      state_write_s22.filled = track_s22.young_base ? '0 : track_s22.state.filled;
+          track_s22.base_total;
+      state_write_s22.filled = track_s22.young_base ? '0 : track_s22.base_filled;
       state_write_s22.cancel_pending = track_s22.flags.cancel_pending
           || track_s22.setter.set_cancel;
       state_write_s22.replace_pending = track_s22.flags.replace_pending
@@ -68,15 +68,15 @@ module wptr_order_commit
         state_write_s22.extra_notional = extra_notional_s22;
       end
     end else begin
-      state_write_s22.live = track_s22.forward.live;
-      state_write_s22.generation = track_s22.forward.generation;
-      state_write_s22.price = track_s22.forward.price;
-      state_write_s22.total = track_s22.forward.total;
-      state_write_s22.filled = track_s22.forward.filled;
+      state_write_s22.live = track_s22.effect.live;
+      state_write_s22.generation = track_s22.effect.generation;
+      state_write_s22.price = track_s22.effect.price;
+      state_write_s22.total = track_s22.effect.total;
+      state_write_s22.filled = track_s22.effect.filled;
       state_write_s22.cancel_pending = track_s22.flags.cancel_pending
-          && !track_s22.forward.clear_cancel;
+          && !track_s22.effect.clear_cancel;
       state_write_s22.replace_pending = track_s22.flags.replace_pending
-          && !track_s22.forward.clear_replace;
+          && !track_s22.effect.clear_replace;
       state_write_s22.pending_price = track_s22.flags.pending_price;
       state_write_s22.pending_total = track_s22.flags.pending_total;
       state_write_s22.extra_notional = track_s22.flags.extra_notional;
@@ -156,9 +156,9 @@ module wptr_order_commit
     end else if (end_commit_s22) begin
       links_op_s22.valid = 1'b1;
       links_op_s22.kind = LINKS_REMOVE;
-      links_op_s22.session = track_s22.creation.session;
+      links_op_s22.session = track_s22.base_session;
       links_op_s22.slot = track_s22.slot;
-      links_op_s22.generation = track_s22.forward.generation;
+      links_op_s22.generation = track_s22.effect.generation;
     end
   end
 

@@ -4,8 +4,8 @@ module wptr_order_decide
   import wptr_order_pkg::*;
 (
     // verilator lint_off UNUSEDSIGNAL
-    input  order_track_t    track_s20,
-    input  order_track_t    track_s21,
+    input  order_late_t     track_s20,
+    input  order_late_t     track_s21,
     input  order_history_t  history_s22,
     input  order_history_t  history                         [HISTORY_FIRST:HISTORY_LAST],
     // verilator lint_on UNUSEDSIGNAL
@@ -15,7 +15,7 @@ module wptr_order_decide
     input  logic            live_decrement_s22,
     input  logic            index_full_if_ahead_commits_s20,
     input  logic            index_full_if_ahead_rejected_s20,
-    output order_track_t    track_d1,
+    output order_late_t     track_d1,
     output position_apply_t apply_s20
 );
 
@@ -64,11 +64,11 @@ module wptr_order_decide
     // verilator lint_off UNUSEDSIGNAL
     order_history_t entry;
     // verilator lint_on UNUSEDSIGNAL
-    flags_if_rejected.cancel_pending  = track_s20.state.cancel_pending && !young_base;
-    flags_if_rejected.replace_pending = track_s20.state.replace_pending && !young_base;
-    flags_if_rejected.pending_price   = track_s20.state.pending_price;
-    flags_if_rejected.pending_total   = track_s20.state.pending_total;
-    flags_if_rejected.extra_notional  = track_s20.state.extra_notional;
+    flags_if_rejected.cancel_pending  = track_s20.base_flags.cancel_pending && !young_base;
+    flags_if_rejected.replace_pending = track_s20.base_flags.replace_pending && !young_base;
+    flags_if_rejected.pending_price   = track_s20.base_flags.pending_price;
+    flags_if_rejected.pending_total   = track_s20.base_flags.pending_total;
+    flags_if_rejected.extra_notional  = track_s20.base_flags.extra_notional;
 
     // Decided cancels and replaces not yet in the storage read; a young base
     // only takes those younger than itself.
@@ -109,7 +109,7 @@ module wptr_order_decide
   always_comb begin
     live_count_t count;
     logic ahead_ends;
-    ahead_ends = track_s21.valid && track_s21.report_applied && track_s21.view.report_ends;
+    ahead_ends = track_s21.valid && track_s21.report_applied && track_s21.report_ends;
     count = live_count + live_count_t'(live_increment_s22) - live_count_t'(live_decrement_s22)
         - live_count_t'(ahead_ends);
     table_full_if_rejected = count >= live_count_t'(ORDER_SLOTS);
@@ -186,22 +186,22 @@ module wptr_order_decide
 
   // REPORT DELTAS FOR THE POSITION STORE
   // verilator lint_off UNUSEDSIGNAL
-  function automatic logic signed [POSITION_W:0] quantity_change(input order_track_t track,
+  function automatic logic signed [POSITION_W:0] quantity_change(input order_late_t track,
                                                                  input order_flags_t flags);
     quantity_t ceiling;  // T, or a larger pending T'
     quantity_t start;
     logic signed [POSITION_W:0] change;
-    ceiling = flags.replace_pending && flags.pending_total > track.state.total ?
-        flags.pending_total : track.state.total;
-    if (track.view.report_ends) begin
-      start = track.state.filled;
+    ceiling = flags.replace_pending && flags.pending_total > track.base_total ?
+        flags.pending_total : track.base_total;
+    if (track.report_ends) begin
+      start = track.base_filled;
     end else if (track.report.replace_ack) begin
       start = flags.pending_total;
     end else begin
-      start = track.state.total;
+      start = track.base_total;
     end
     change = '0;
-    if (track.view.report_ends || track.report.replace_ack || track.report.replace_reject) begin
+    if (track.report_ends || track.report.replace_ack || track.report.replace_reject) begin
       change = (POSITION_W + 1)'(start) - (POSITION_W + 1)'(ceiling);
     end else if (track.report.fill) begin
       change = -(POSITION_W + 1)'(track.quantity);
@@ -209,10 +209,10 @@ module wptr_order_decide
     return change;
   endfunction
 
-  function automatic extra_notional_t extra_release(input order_track_t track,
+  function automatic extra_notional_t extra_release(input order_late_t track,
                                                     input order_flags_t flags);
     logic releases;
-    releases = track.view.report_ends || track.report.replace_ack || track.report.replace_reject;
+    releases = track.report_ends || track.report.replace_ack || track.report.replace_reject;
     return releases && flags.replace_pending ? flags.extra_notional : '0;
   endfunction
 
@@ -243,7 +243,7 @@ module wptr_order_decide
       track_d1.base_handle.generation = young_entry.generation;
       track_d1.base_handle.slot = young_entry.slot;
     end else if (track_s20.base_live) begin
-      track_d1.base_handle = track_s20.view.handle;
+      track_d1.base_handle = track_s20.view_handle;
     end
   end
 

@@ -90,6 +90,12 @@ module wptr_order_index
   bitmap_write_t bitmap_write[INDEX_TABLES];
   bitmap_write_t bitmap_write_q[INDEX_TABLES];
   bitmap_write_t bitmap_write_q2[INDEX_TABLES];
+  logic [INDEX_TABLES-1:0] write_valid_q;
+  logic [INDEX_TABLES-1:0] write_valid_q2;
+  // verilator lint_off UNUSEDSIGNAL
+  bitmap_write_t write_data_q[INDEX_TABLES];  // valid bit unused
+  bitmap_write_t write_data_q2[INDEX_TABLES];
+  // verilator lint_on UNUSEDSIGNAL
   logic key_write;
   index_location_t key_write_location;
 
@@ -224,6 +230,20 @@ module wptr_order_index
 
   update_request_t request_s19;
   update_request_t request_s20;
+  update_request_t request_s21;
+  // verilator lint_off UNUSEDSIGNAL
+  update_request_t request_s22;  // buckets unused
+  // verilator lint_on UNUSEDSIGNAL
+  index_update_e   update_s19;
+  index_update_e   update_s20;
+  index_update_e   update_s21;
+  index_update_e   update_s22;
+  // verilator lint_off UNUSEDSIGNAL
+  update_request_t request_data_s19;  // update field unused
+  update_request_t request_data_s20;
+  update_request_t request_data_s21;
+  update_request_t request_data_s22;
+  // verilator lint_on UNUSEDSIGNAL
 
   always_comb begin
     update_read_address_s18[0] = word_of(update_bucket0_s18);
@@ -233,17 +253,47 @@ module wptr_order_index
     end
   end
 
+  // Only the update kind is reset. The rest loads with a kind other than keep.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      request_s19 <= '0;
-      request_s20 <= '0;
+      update_s19 <= INDEX_KEEP;
+      update_s20 <= INDEX_KEEP;
+      update_s21 <= INDEX_KEEP;
+      update_s22 <= INDEX_KEEP;
     end else begin
-      request_s19.update <= update_s18;
-      request_s19.bucket0 <= update_bucket0_s18;
-      request_s19.bucket1 <= update_bucket1_s18;
-      request_s19.location <= update_location_s18;
-      request_s20 <= request_s19;
+      update_s19 <= update_s18;
+      update_s20 <= update_s19;
+      update_s21 <= update_s20;
+      update_s22 <= update_s21;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    if (update_s18 != INDEX_KEEP) begin
+      request_data_s19.bucket0  <= update_bucket0_s18;
+      request_data_s19.bucket1  <= update_bucket1_s18;
+      request_data_s19.location <= update_location_s18;
+    end
+    if (update_s19 != INDEX_KEEP) begin
+      request_data_s20 <= request_data_s19;
+    end
+    if (update_s20 != INDEX_KEEP) begin
+      request_data_s21 <= request_data_s20;
+    end
+    if (update_s21 != INDEX_KEEP) begin
+      request_data_s22 <= request_data_s21;
+    end
+  end
+
+  always_comb begin
+    request_s19 = request_data_s19;
+    request_s19.update = update_s19;
+    request_s20 = request_data_s20;
+    request_s20.update = update_s20;
+    request_s21 = request_data_s21;
+    request_s21.update = update_s21;
+    request_s22 = request_data_s22;
+    request_s22.update = update_s22;
   end
 
   // Address of each table word a request touches
@@ -261,7 +311,6 @@ module wptr_order_index
   endfunction
 
   // STAGE 20: WORDS AS OF THE TRANSACTION AHEAD, AND ITS TWO OUTCOMES
-  update_request_t request_s21;
   index_location_t placement_s21;
   logic placement_valid_s21;
   bitmap_word_t word_s20[INDEX_TABLES];
@@ -320,13 +369,6 @@ module wptr_order_index
   bitmap_word_t word_s21_q[INDEX_TABLES];
   bitmap_word_t word_s21[INDEX_TABLES];
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      request_s21 <= '0;
-    end else begin
-      request_s21 <= request_s20;
-    end
-  end
 
   always_ff @(posedge clk) begin
     placement_if_commits_s21 <= placement_if_commits_s20;
@@ -351,18 +393,7 @@ module wptr_order_index
   end
 
   // STAGE 22: COMMIT
-  // verilator lint_off UNUSEDSIGNAL
-  update_request_t request_s22;
-  // verilator lint_on UNUSEDSIGNAL
   bitmap_word_t word_s22[INDEX_TABLES];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      request_s22 <= '0;
-    end else begin
-      request_s22 <= request_s21;
-    end
-  end
 
   always_ff @(posedge clk) begin
     placement_s22 <= placement_s21;
@@ -388,13 +419,33 @@ module wptr_order_index
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int table_index = 0; table_index < INDEX_TABLES; table_index++) begin
-        bitmap_write_q[table_index]  <= '0;
-        bitmap_write_q2[table_index] <= '0;
-      end
+      write_valid_q  <= '0;
+      write_valid_q2 <= '0;
     end else begin
-      bitmap_write_q  <= bitmap_write;
-      bitmap_write_q2 <= bitmap_write_q;
+      for (int table_index = 0; table_index < INDEX_TABLES; table_index++) begin
+        write_valid_q[table_index] <= bitmap_write[table_index].valid;
+      end
+      write_valid_q2 <= write_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int table_index = 0; table_index < INDEX_TABLES; table_index++) begin
+      if (bitmap_write[table_index].valid) begin
+        write_data_q[table_index] <= bitmap_write[table_index];
+      end
+      if (write_valid_q[table_index]) begin
+        write_data_q2[table_index] <= write_data_q[table_index];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int table_index = 0; table_index < INDEX_TABLES; table_index++) begin
+      bitmap_write_q[table_index] = write_data_q[table_index];
+      bitmap_write_q[table_index].valid = write_valid_q[table_index];
+      bitmap_write_q2[table_index] = write_data_q2[table_index];
+      bitmap_write_q2[table_index].valid = write_valid_q2[table_index];
     end
   end
 

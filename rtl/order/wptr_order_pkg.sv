@@ -120,10 +120,8 @@ package wptr_order_pkg;
     extra_notional_t extra_notional;
   } order_flags_t;
 
-  // Effect of an applied report on its slot, forwarded at E.
+  // Effect of an applied report on its slot.
   typedef struct packed {
-    logic        valid;
-    slot_t       slot;
     logic        live;
     generation_t generation;
     price_t      price;
@@ -131,6 +129,13 @@ package wptr_order_pkg;
     quantity_t   filled;
     logic        clear_cancel;
     logic        clear_replace;
+  } order_effect_t;
+
+  // Report effect forwarded at E.
+  typedef struct packed {
+    logic          valid;
+    slot_t         slot;
+    order_effect_t effect;
   } order_forward_t;
 
   // Decided effects of a committed transaction, kept for younger ones.
@@ -182,7 +187,7 @@ package wptr_order_pkg;
     logic cancel_reject;
   } report_kind_t;
 
-  // State of one transaction between sequencing and commit.
+  // Transaction from sequencing to E.
   typedef struct packed {
     // sequencer
     logic                valid;
@@ -210,14 +215,43 @@ package wptr_order_pkg;
     slot_t               index_slot;
     generation_t         index_generation;
     slot_t               slot;
+  } order_track_t;
+
+  // Transaction from E to commit, with only the fields read after E.
+  typedef struct packed {
+    // sequencer
+    logic                valid;
+    txn_class_e          kind;
+    report_kind_t        report;
+    session_t            session;
+    side_e               side;
+    venue_t              venue;
+    instrument_t         instrument;
+    account_t            account;
+    client_id_t          client_order_id;
+    price_t              price;
+    quantity_t           quantity;
+    handle_t             handle;
+    epoch_t              epoch;
+    index_bucket_t       bucket0;
+    index_bucket_t       bucket1;
+    logic [YOUNG_SPAN:1] young_match;
+    logic [YOUNG_SPAN:1] young_header;
+    slot_t               slot;
     // stage 6: E
-    order_view_t         view;
+    logic                report_applied;
+    logic                report_ends;
+    handle_t             view_handle;              // base handle in the view
     logic                base_live;                // index or handle base live at E
     logic                base_mismatch;            // header or session differs from the base
-    order_creation_t     creation;
-    order_state_t        state;                    // base state at E, own effect not applied
-    logic                report_applied;
-    order_forward_t      forward;                  // own report effect
+    index_location_t     location;                 // of the base
+    side_e               base_side;
+    session_t            base_session;
+    price_t              base_price;
+    quantity_t           base_total;
+    quantity_t           base_filled;
+    order_flags_t        base_flags;               // own effect not applied
+    order_effect_t       effect;                   // own report effect
     // stage 7: attributes of a new order
     group_t              group;
     firm_t               firm;
@@ -240,6 +274,6 @@ package wptr_order_pkg;
     handle_t             base_handle;
     // stage 21: ahead resolved
     order_flags_t        flags;
-  } order_track_t;
+  } order_late_t;
 
 endpackage

@@ -10,7 +10,9 @@ module wptr_order_resolve
     input  order_young_t    young      [FORWARD_FIRST:FORWARD_FIRST+YOUNG_SPAN-1],
     input  order_history_t  history    [              HISTORY_FIRST:HISTORY_LAST],
     input  live_count_t     untouched,
-    output order_track_t    track_e
+    output order_view_t     view_e,
+    output order_late_t     late_e,
+    output order_forward_t  forward_e
 );
 
   // Distances from a transaction at E to the entries it checks. An order
@@ -46,7 +48,7 @@ module wptr_order_resolve
   end
 
   // STATE AS OF THIS TRANSACTION
-  order_forward_t current;
+  order_effect_t current;
   logic clear_cancel;
   logic clear_replace;
   logic touched;
@@ -58,8 +60,6 @@ module wptr_order_resolve
   logic young_replace;
 
   always_comb begin
-    current.valid = 1'b1;
-    current.slot = track_s6.slot;
     current.live = state_s6.live;
     current.generation = state_s6.generation;
     current.price = state_s6.price;
@@ -73,9 +73,9 @@ module wptr_order_resolve
     // Oldest first, so the youngest report ahead wins
     for (int stage = FORWARD_LAST; stage >= FORWARD_FIRST; stage--) begin
       if (forward[stage].valid && forward[stage].slot == track_s6.slot) begin
-        current = forward[stage];
-        clear_cancel = clear_cancel || forward[stage].clear_cancel;
-        clear_replace = clear_replace || forward[stage].clear_replace;
+        current = forward[stage].effect;
+        clear_cancel = clear_cancel || forward[stage].effect.clear_cancel;
+        clear_replace = clear_replace || forward[stage].effect.clear_replace;
       end
     end
 
@@ -163,14 +163,12 @@ module wptr_order_resolve
   end
 
   // Effect forwarded to younger transactions
-  order_forward_t report_effect;
+  order_effect_t report_effect;
 
   always_comb begin
     logic switch_price;
     switch_price = track_s6.report.replace_ack && !report_ends;
     report_effect = current;
-    report_effect.valid = track_s6.kind == CLASS_REPORT && report_applied
-        && !track_s6.report.new_ack;
     report_effect.live = !report_ends;
     report_effect.generation = report_ends ? current.generation + 1'b1 : current.generation;
     report_effect.price = switch_price ? stored.pending_price : current.price;
@@ -181,6 +179,11 @@ module wptr_order_resolve
     report_effect.clear_replace = report_ends || track_s6.report.replace_ack
         || track_s6.report.replace_reject;
   end
+
+  assign forward_e.valid = track_s6.valid && track_s6.kind == CLASS_REPORT && report_applied
+      && !track_s6.report.new_ack;
+  assign forward_e.slot = track_s6.slot;
+  assign forward_e.effect = report_effect;
 
   // VIEW
   logic lookup;
@@ -195,68 +198,90 @@ module wptr_order_resolve
       || track_s6.kind == CLASS_REPORT && !track_s6.malformed && handle_base;
 
   always_comb begin
-    track_e = track_s6;
-    track_e.creation = creation_s6;
-    track_e.state.live = live;
-    track_e.state.generation = current.generation;
-    track_e.state.price = current.price;
-    track_e.state.total = current.total;
-    track_e.state.filled = current.filled;
-    track_e.state.cancel_pending = cancel_pending;
-    track_e.state.replace_pending = replace_pending;
-    track_e.state.pending_price = stored.pending_price;
-    track_e.state.pending_total = stored.pending_total;
-    track_e.state.extra_notional = stored.extra_notional;
-    track_e.base_live = index_base || base_from_handle;
-    track_e.base_mismatch = track_s6.kind == CLASS_STEP ?
-        creation_s6.session != track_s6.session :
-        creation_s6.account != track_s6.account || creation_s6.instrument != track_s6.instrument
-        || creation_s6.side != track_s6.side || creation_s6.venue != track_s6.venue;
-    track_e.report_applied = track_s6.kind == CLASS_REPORT && report_applied;
-    track_e.forward = report_effect;
-
-    track_e.view = '0;
+    view_e = '0;
     if (index_base || base_from_handle) begin
-      track_e.view.base_kind = BASE_INDEX;
-      track_e.view.handle.epoch = creation_s6.epoch;
-      track_e.view.handle.generation = current.generation;
-      track_e.view.handle.slot = track_s6.slot;
-      track_e.view.session = creation_s6.session;
-      track_e.view.side = creation_s6.side;
-      track_e.view.venue = creation_s6.venue;
-      track_e.view.instrument = creation_s6.instrument;
-      track_e.view.account = creation_s6.account;
-      track_e.view.group = creation_s6.group;
-      track_e.view.firm = creation_s6.firm;
-      track_e.view.m9 = creation_s6.m9;
-      track_e.view.client_order_id = creation_s6.client_order_id;
-      track_e.view.price = current.price;
-      track_e.view.total = current.total;
-      track_e.view.filled = current.filled;
+      view_e.base_kind = BASE_INDEX;
+      view_e.handle.epoch = creation_s6.epoch;
+      view_e.handle.generation = current.generation;
+      view_e.handle.slot = track_s6.slot;
+      view_e.session = creation_s6.session;
+      view_e.side = creation_s6.side;
+      view_e.venue = creation_s6.venue;
+      view_e.instrument = creation_s6.instrument;
+      view_e.account = creation_s6.account;
+      view_e.group = creation_s6.group;
+      view_e.firm = creation_s6.firm;
+      view_e.m9 = creation_s6.m9;
+      view_e.client_order_id = creation_s6.client_order_id;
+      view_e.price = current.price;
+      view_e.total = current.total;
+      view_e.filled = current.filled;
       if (replace_pending) begin
-        track_e.view.pending_price = stored.pending_price;
-        track_e.view.pending_total = stored.pending_total;
+        view_e.pending_price = stored.pending_price;
+        view_e.pending_total = stored.pending_total;
       end
     end else if (lookup && young_any) begin
-      track_e.view.base_kind = BASE_YOUNG;
-      track_e.view.session = young_pick.session;
-      track_e.view.side = young_pick.side;
-      track_e.view.venue = young_pick.venue;
-      track_e.view.instrument = young_pick.instrument;
-      track_e.view.account = young_pick.account;
-      track_e.view.group = young_pick.group;
-      track_e.view.firm = young_pick.firm;
-      track_e.view.m9 = young_pick.m9;
-      track_e.view.client_order_id = young_pick.client_order_id;
-      track_e.view.price = young_pick.price;
-      track_e.view.total = young_pick.quantity;
+      view_e.base_kind = BASE_YOUNG;
+      view_e.session = young_pick.session;
+      view_e.side = young_pick.side;
+      view_e.venue = young_pick.venue;
+      view_e.instrument = young_pick.instrument;
+      view_e.account = young_pick.account;
+      view_e.group = young_pick.group;
+      view_e.firm = young_pick.firm;
+      view_e.m9 = young_pick.m9;
+      view_e.client_order_id = young_pick.client_order_id;
+      view_e.price = young_pick.price;
+      view_e.total = young_pick.quantity;
     end
 
     if (track_s6.kind == CLASS_REPORT) begin
-      track_e.view.report_outcome = report_outcome;
-      track_e.view.report_ends = report_ends;
-      track_e.view.report_overfill = report_overfill;
+      view_e.report_outcome = report_outcome;
+      view_e.report_ends = report_ends;
+      view_e.report_overfill = report_overfill;
     end
+  end
+
+  // FIELDS FOR LATER STAGES
+  always_comb begin
+    late_e = '0;
+    late_e.valid = track_s6.valid;
+    late_e.kind = track_s6.kind;
+    late_e.report = track_s6.report;
+    late_e.session = track_s6.session;
+    late_e.side = track_s6.side;
+    late_e.venue = track_s6.venue;
+    late_e.instrument = track_s6.instrument;
+    late_e.account = track_s6.account;
+    late_e.client_order_id = track_s6.client_order_id;
+    late_e.price = track_s6.price;
+    late_e.quantity = track_s6.quantity;
+    late_e.handle = track_s6.handle;
+    late_e.epoch = track_s6.epoch;
+    late_e.bucket0 = track_s6.bucket0;
+    late_e.bucket1 = track_s6.bucket1;
+    late_e.young_match = track_s6.young_match;
+    late_e.young_header = track_s6.young_header;
+    late_e.slot = track_s6.slot;
+
+    late_e.report_applied = track_s6.kind == CLASS_REPORT && report_applied;
+    late_e.report_ends = view_e.report_ends;
+    late_e.view_handle = view_e.handle;
+    late_e.base_live = index_base || base_from_handle;
+    late_e.base_mismatch = track_s6.kind == CLASS_STEP ?
+        creation_s6.session != track_s6.session :
+        creation_s6.account != track_s6.account || creation_s6.instrument != track_s6.instrument
+        || creation_s6.side != track_s6.side || creation_s6.venue != track_s6.venue;
+    late_e.location = creation_s6.location;
+    late_e.base_side = creation_s6.side;
+    late_e.base_session = creation_s6.session;
+    late_e.base_price = current.price;
+    late_e.base_total = current.total;
+    late_e.base_filled = current.filled;
+    late_e.base_flags = stored;
+    late_e.base_flags.cancel_pending = cancel_pending;
+    late_e.base_flags.replace_pending = replace_pending;
+    late_e.effect = report_effect;
   end
 
 endmodule
