@@ -15,8 +15,9 @@ package wptr_order_pkg;
 
   // PIPELINE
   // Stage numbers are cycles after sequencing, as everywhere in the gate.
-  localparam int unsigned STAGE_STORE_READ = 4;
+  localparam int unsigned STAGE_STORE_READ = 3;
   localparam int unsigned STAGE_STORE_DATA = 6;  // E logic, result registered into stage 7
+  localparam int unsigned STAGE_OCCUPANCY_READ = 18;
   localparam int unsigned STAGE_YOUNG_PICK = 18;
   localparam int unsigned STAGE_OP = 19;
   localparam int unsigned STAGE_COMMIT = 22;
@@ -27,10 +28,14 @@ package wptr_order_pkg;
   localparam int unsigned YOUNG_SPAN = 21;
   localparam int unsigned YOUNG_LAST = STAGE_YOUNG_PICK + YOUNG_SPAN;
 
-  // Storage reads see writes of transactions at least this far ahead.
-  localparam int unsigned STORE_SEEN = STAGE_COMMIT - STAGE_STORE_READ + 1;
+  // The storage read sees writes of transactions at least STORE_READ_SEEN
+  // ahead. E adds the flags of the setter one closer from the history, so
+  // the state at E is as of every transaction at least STORE_SEEN ahead.
+  // Reports closer than the read are forwarded.
+  localparam int unsigned STORE_READ_SEEN = STAGE_COMMIT - STAGE_STORE_READ + 1;
+  localparam int unsigned STORE_SEEN = STORE_READ_SEEN - 1;
   localparam int unsigned FORWARD_FIRST = STAGE_STORE_DATA + 1;
-  localparam int unsigned FORWARD_LAST = STAGE_STORE_DATA + STORE_SEEN - 1;
+  localparam int unsigned FORWARD_LAST = STAGE_STORE_DATA + STORE_READ_SEEN - 1;
 
   // Reports must be this many cycles younger than the new order they name
   // and than the cancel or replace that set the flag they answer.
@@ -115,10 +120,8 @@ package wptr_order_pkg;
     extra_notional_t extra_notional;
   } order_flags_t;
 
-  // Effect of an applied report on its slot, forwarded at E.
+  // Effect of an applied report on its slot.
   typedef struct packed {
-    logic        valid;
-    slot_t       slot;
     logic        live;
     generation_t generation;
     price_t      price;
@@ -126,6 +129,13 @@ package wptr_order_pkg;
     quantity_t   filled;
     logic        clear_cancel;
     logic        clear_replace;
+  } order_effect_t;
+
+  // Report effect forwarded at E.
+  typedef struct packed {
+    logic          valid;
+    slot_t         slot;
+    order_effect_t effect;
   } order_forward_t;
 
   // Decided effects of a committed transaction, kept for younger ones.
@@ -177,7 +187,7 @@ package wptr_order_pkg;
     logic cancel_reject;
   } report_kind_t;
 
-  // State of one transaction between sequencing and commit.
+  // Transaction from sequencing to E.
   typedef struct packed {
     // sequencer
     logic                valid;
@@ -200,20 +210,48 @@ package wptr_order_pkg;
     // stage 1: young-order window
     logic [YOUNG_SPAN:1] young_match;
     logic [YOUNG_SPAN:1] young_header;
-    // stage 3: index
+    // stage 3: index and storage read
     logic                index_hit;
     slot_t               index_slot;
     generation_t         index_generation;
-    // stage 4: storage read
+    slot_t               slot;
+  } order_track_t;
+
+  // Transaction from E to commit, with only the fields read after E.
+  typedef struct packed {
+    // sequencer
+    logic                valid;
+    txn_class_e          kind;
+    report_kind_t        report;
+    session_t            session;
+    side_e               side;
+    venue_t              venue;
+    instrument_t         instrument;
+    account_t            account;
+    client_id_t          client_order_id;
+    price_t              price;
+    quantity_t           quantity;
+    handle_t             handle;
+    epoch_t              epoch;
+    index_bucket_t       bucket0;
+    index_bucket_t       bucket1;
+    logic [YOUNG_SPAN:1] young_match;
+    logic [YOUNG_SPAN:1] young_header;
     slot_t               slot;
     // stage 6: E
-    order_view_t         view;
+    logic                report_applied;
+    logic                report_ends;
+    handle_t             view_handle;              // base handle in the view
     logic                base_live;                // index or handle base live at E
     logic                base_mismatch;            // header or session differs from the base
-    order_creation_t     creation;
-    order_state_t        state;                    // base state at E, own effect not applied
-    logic                report_applied;
-    order_forward_t      forward;                  // own report effect
+    index_location_t     location;                 // of the base
+    side_e               base_side;
+    session_t            base_session;
+    price_t              base_price;
+    quantity_t           base_total;
+    quantity_t           base_filled;
+    order_flags_t        base_flags;               // own effect not applied
+    order_effect_t       effect;                   // own report effect
     // stage 7: attributes of a new order
     group_t              group;
     firm_t               firm;
@@ -236,6 +274,6 @@ package wptr_order_pkg;
     handle_t             base_handle;
     // stage 21: ahead resolved
     order_flags_t        flags;
-  } order_track_t;
+  } order_late_t;
 
 endpackage
