@@ -192,6 +192,51 @@ least 24 cycles earlier. The order unit keeps the slots allocated in the last
 24 cycles in a small window and treats a report naming one of them as stale.
 A working venue never meets this case.
 
+Position store
+~~~~~~~~~~~~~~
+
+The position ways, valid words and level sums are read once per transaction
+and written once per commit. The wrappers register their inputs, so the
+address is presented at stage 15, the RAM sees it at 16 and the data is
+registered at 18, where the key is matched over both candidate buckets. The
+commit is written from stage 23 so that every RAM input comes from a flop.
+
+A read presented in cycle c sees the writes presented before c. When a
+transaction presents its read at stage 15, the eight transactions ahead of it
+are in stages 16 to 23, and none of their writes is in the RAM yet. Their
+decided views are merged into the view one at a time, oldest first. A merge
+takes the entry when the key matches, a valid word when its word address
+matches, and each level sum when its account, group or firm matches.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Transaction ahead by
+     - Its view comes from
+     - Merged at stage
+   * - 1
+     - Stage 22
+     - 21
+   * - 2
+     - Stage 22
+     - 20
+   * - 3
+     - Stage 22
+     - 19
+   * - 4
+     - Stage 22
+     - 18
+   * - 5 to 8
+     - Hold registers, stages 23 to 26
+     - 18
+   * - 9 or more
+     - RAM read
+     - Not merged
+
+The view at stage 22 is the transaction's update when it commits (a report,
+or a check whose accept is set) and its unchanged view when it does not.
+
 State and RAMs
 --------------
 
@@ -340,35 +385,35 @@ instances.
      - 1R1W
      - 2
      - fakeregfile_128x64, 256 x 4 = 1,024 each, 8,192
-     - Key and amounts per way
+     - Key and amounts per way, input register
    * - Position valid bits
      - ``wptr_position_store``
      - 2 x 2,048 x 64
      - 1R1W
      - 2
      - fakeregfile_128x64, 16 x 1 = 16 each, 32
-     - Sixteen buckets a word, cleared by the init sweep
+     - Sixteen buckets a word, cleared by the init sweep, input register
    * - Account open notional
      - ``wptr_position_store``
      - 4,096 x 128
      - 1R1W
      - 2
      - fakeregfile_128x64, 32 x 2 = 64
-     - Zeroed by the init sweep
+     - Zeroed by the init sweep, input register
    * - Group open notional
      - ``wptr_position_store``
      - 1,024 x 128
      - 1R1W
      - 2
      - fakeregfile_128x64, 8 x 2 = 16
-     - Zeroed by the init sweep
+     - Zeroed by the init sweep, input register
    * - Firm open notional
      - ``wptr_position_store``
      - 256 x 128
      - 1R1W
      - 2
      - fakeregfile_128x64, 2 x 2 = 4
-     - Zeroed by the init sweep
+     - Zeroed by the init sweep, input register
    * - Account rate state
      - ``wptr_rate``
      - 4,096 x 64

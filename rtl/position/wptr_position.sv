@@ -3,6 +3,7 @@ module wptr_position
   import wptr_pkg::*;
   import wptr_position_pkg::*;
 #(
+    parameter int unsigned BUCKETS = POSITION_BUCKETS,  // per choice, smaller for timing runs
     localparam int unsigned INIT_ADDRESS_W = $clog2(INIT_SWEEP_CYCLES)
 ) (
     input  logic                                   clk,
@@ -207,12 +208,14 @@ module wptr_position
   logic [CHOICES-1:0] word_write_s22;
   logic [CHOICES-1:0] word_write_s23;
 
-  wptr_position_store u_store (
+  wptr_position_store #(
+      .BUCKETS(BUCKETS)
+  ) u_store (
       .clk             (clk),
       .init_active     (init_active),
       .init_address    (init_address),
-      .read_enable_s16 (stage_valid[STAGE_READ]),
-      .place_s16       (place_stage[STAGE_READ]),
+      .read_enable_s15 (stage_valid[STAGE_ADDRESS]),
+      .place_s15       (place_stage[STAGE_ADDRESS]),
       .ways_s18        (ways_s18),
       .valid_words_s18 (valid_words_s18),
       .account_open_s18(account_open_s18),
@@ -225,32 +228,38 @@ module wptr_position
   );
 
   // DECIDED WRITES NOT YET READABLE
-  // The RAMs are written from stage 23 so that their inputs come from flops.
-  // A read issued at stage 16 then misses the writes of the seven
-  // transactions ahead. Those in stages 23 to 25 are held here, the others
-  // are merged one per stage as they pass stage 22.
+  // The RAMs are written from stage 23 so that their inputs come from flops,
+  // and a read presented at stage 15 sees only writes presented before it. It
+  // misses the writes of the eight transactions ahead. Those in stages 23 to
+  // 26 are held here, the others are merged one per stage as they pass stage 22.
   logic commit_valid_s23;
   logic commit_valid_s24;
   logic commit_valid_s25;
+  logic commit_valid_s26;
   position_place_t commit_place_s23;
   position_place_t commit_place_s24;
   position_place_t commit_place_s25;
+  position_place_t commit_place_s26;
   position_view_t commit_view_s23;
   position_view_t commit_view_s24;
   position_view_t commit_view_s25;
+  position_view_t commit_view_s26;
   position_commit_t commit_s24;
   position_commit_t commit_s25;
+  position_commit_t commit_s26;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       commit_valid_s23 <= 1'b0;
       commit_valid_s24 <= 1'b0;
       commit_valid_s25 <= 1'b0;
+      commit_valid_s26 <= 1'b0;
       commit_write_s23 <= 1'b0;
     end else begin
       commit_valid_s23 <= commit_s22.valid;
       commit_valid_s24 <= commit_valid_s23;
       commit_valid_s25 <= commit_valid_s24;
+      commit_valid_s26 <= commit_valid_s25;
       commit_write_s23 <= commit_write_s22;
     end
   end
@@ -270,17 +279,23 @@ module wptr_position
       commit_place_s25 <= commit_place_s24;
       commit_view_s25  <= commit_view_s24;
     end
+    if (commit_valid_s25) begin
+      commit_place_s26 <= commit_place_s25;
+      commit_view_s26  <= commit_view_s25;
+    end
   end
 
   assign commit_s23 = '{valid: commit_valid_s23, place: commit_place_s23, view: commit_view_s23};
   assign commit_s24 = '{valid: commit_valid_s24, place: commit_place_s24, view: commit_view_s24};
   assign commit_s25 = '{valid: commit_valid_s25, place: commit_place_s25, view: commit_view_s25};
+  assign commit_s26 = '{valid: commit_valid_s26, place: commit_place_s26, view: commit_view_s26};
 
   // STAGE 18 LOOKUP
   // verilator lint_off UNUSEDSIGNAL
   logic [CHOICES-1:0][POSITION_WAYS-1:0] lookup_matches_s18;  // read by the checker
   // verilator lint_on UNUSEDSIGNAL
   position_view_t lookup_view_s18;
+  position_view_t merged_s26_view_s18;
   position_view_t merged_s25_view_s18;
   position_view_t merged_s24_view_s18;
   position_view_t merged_s23_view_s18;
@@ -298,9 +313,16 @@ module wptr_position
       .view        (lookup_view_s18)
   );
 
-  wptr_position_merge u_merge_s25_at_s18 (
+  wptr_position_merge u_merge_s26_at_s18 (
       .place   (place_stage[STAGE_LOOKUP]),
       .view_in (lookup_view_s18),
+      .commit  (commit_s26),
+      .view_out(merged_s26_view_s18)
+  );
+
+  wptr_position_merge u_merge_s25_at_s18 (
+      .place   (place_stage[STAGE_LOOKUP]),
+      .view_in (merged_s26_view_s18),
       .commit  (commit_s25),
       .view_out(merged_s25_view_s18)
   );

@@ -21,13 +21,14 @@ package wptr_position_pkg;
   localparam open_notional_t OPEN_NOTIONAL_MAX = '1;
 
   // STAGES
+  localparam int unsigned STAGE_ADDRESS = 15;  // RAM read presented, registered in the wrapper
   localparam int unsigned STAGE_READ = 16;
   localparam int unsigned STAGE_LOOKUP = 18;
   localparam int unsigned STAGE_HEADROOM = 19;
   localparam int unsigned STAGE_VOTE = 20;
   localparam int unsigned STAGE_UPDATE = 21;
   localparam int unsigned STAGE_COMMIT = 22;
-  localparam int unsigned READ_LATENCY = STAGE_LOOKUP - STAGE_READ;
+  localparam int unsigned READ_LATENCY = STAGE_LOOKUP - STAGE_READ;  // after the input register
 
   typedef logic [POSITION_W-1:0] position_limit_t;  // long or short limit
   typedef logic [POSITION_W-1:0] open_quantity_t;
