@@ -103,7 +103,7 @@ signal named ``..._sN`` belongs to the transaction in stage *N*.
        and firm lookup for the chosen levels
    * - 8 to 19
      - Arithmetic (12 cycles), decision-state reads (position buckets, level
-       sums, order flags, credits), base selection and headroom at 19
+       sums, order flags, credits), base selection and limit headroom at 19
    * - 20
      - D-1: every stateful check for both outcomes of the transaction ahead
    * - 21
@@ -223,6 +223,68 @@ D-1 scans the history from 2 to 18 ahead on top of the state at E. The
 update read at stage 18 sees the valid-bit writes of transactions 5 or more
 ahead. Stage 20 merges the writes of the transactions 4, 3 and 2 ahead,
 oldest first, and the one ahead is covered by its two outcomes.
+
+Position store
+~~~~~~~~~~~~~~
+
+The position ways, valid words and level sums are read once per transaction
+and written once per commit. The wrappers register their inputs, so the
+address is presented at stage 15, the RAM sees it at 16 and the data is
+registered at 18, where the key is matched over both candidate buckets. The
+commit is written from stage 23 so that every RAM input comes from a flop.
+
+A read presented in cycle c sees the writes presented before c. When a
+transaction presents its read at stage 15, the eight transactions ahead of it
+are in stages 16 to 23, and none of their writes is in the RAM yet. Their
+decided views are merged into the view one at a time, oldest first. A merge
+takes the entry when the key matches, a valid word when its word address
+matches, and each level sum when its account, group or firm matches.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Transaction ahead by
+     - Its view comes from
+     - Merged at stage
+   * - 1
+     - Stage 22
+     - 21
+   * - 2
+     - Stage 22
+     - 20
+   * - 3
+     - Stage 22
+     - 19
+   * - 4
+     - Stage 22
+     - 18
+   * - 5 to 8
+     - Hold registers, stages 23 to 26
+     - 18
+   * - 9 or more
+     - RAM read
+     - Not merged
+
+The view at stage 22 is the transaction's update when it commits (a report,
+or a check whose accept is set) and its unchanged view when it does not.
+
+Stages 20 and 21 do not wait for that choice. The merge of stage 22, the
+vote and the update are each formed twice, once from the update of the
+transaction in stage 22 and once from its unchanged view, and the registered
+accept only selects which vote is registered and which view and update move
+on to stage 22. The one-cycle loop at stage 21 therefore runs from the stage 22
+registers through the merge, the level sum clamps and the entry update, and
+the accept drives only the final multiplexers.
+
+Stage 19 selects the base notional of a replace (the young history entry or
+notional B) and registers it with notional B and the report mode. The replace
+difference, its compare, the clamp of the extra notional and the report term
+are formed at stage 20 from those registers, and notional A of the transaction
+in stage 20 is the first entry of the young history. We moved them because
+the stage 19 inputs arrive late in the cycle, which leaves too little time for
+a 168-bit subtract, compare and clamp. The level and position headroom are
+still formed and registered at stage 19.
 
 State and RAMs
 --------------
@@ -372,35 +434,35 @@ instances.
      - 1R1W
      - 2
      - fakeregfile_128x64, 256 x 4 = 1,024 each, 8,192
-     - Key and amounts per way
+     - Key and amounts per way, input register
    * - Position valid bits
      - ``wptr_position_store``
      - 2 x 2,048 x 64
      - 1R1W
      - 2
      - fakeregfile_128x64, 16 x 1 = 16 each, 32
-     - Sixteen buckets a word, cleared by the init sweep
+     - Sixteen buckets a word, cleared by the init sweep, input register
    * - Account open notional
      - ``wptr_position_store``
      - 4,096 x 128
      - 1R1W
      - 2
      - fakeregfile_128x64, 32 x 2 = 64
-     - Zeroed by the init sweep
+     - Zeroed by the init sweep, input register
    * - Group open notional
      - ``wptr_position_store``
      - 1,024 x 128
      - 1R1W
      - 2
      - fakeregfile_128x64, 8 x 2 = 16
-     - Zeroed by the init sweep
+     - Zeroed by the init sweep, input register
    * - Firm open notional
      - ``wptr_position_store``
      - 256 x 128
      - 1R1W
      - 2
      - fakeregfile_128x64, 2 x 2 = 4
-     - Zeroed by the init sweep
+     - Zeroed by the init sweep, input register
    * - Account rate state
      - ``wptr_rate``
      - 4,096 x 64

@@ -3,6 +3,7 @@ module wptr_position
   import wptr_pkg::*;
   import wptr_position_pkg::*;
 #(
+    parameter int unsigned BUCKETS = POSITION_BUCKETS,  // per choice, smaller for timing runs
     localparam int unsigned INIT_ADDRESS_W = $clog2(INIT_SWEEP_CYCLES)
 ) (
     input  logic                                   clk,
@@ -207,12 +208,14 @@ module wptr_position
   logic [CHOICES-1:0] word_write_s22;
   logic [CHOICES-1:0] word_write_s23;
 
-  wptr_position_store u_store (
+  wptr_position_store #(
+      .BUCKETS(BUCKETS)
+  ) u_store (
       .clk             (clk),
       .init_active     (init_active),
       .init_address    (init_address),
-      .read_enable_s16 (stage_valid[STAGE_READ]),
-      .place_s16       (place_stage[STAGE_READ]),
+      .read_enable_s15 (stage_valid[STAGE_ADDRESS]),
+      .place_s15       (place_stage[STAGE_ADDRESS]),
       .ways_s18        (ways_s18),
       .valid_words_s18 (valid_words_s18),
       .account_open_s18(account_open_s18),
@@ -225,32 +228,38 @@ module wptr_position
   );
 
   // DECIDED WRITES NOT YET READABLE
-  // The RAMs are written from stage 23 so that their inputs come from flops.
-  // A read issued at stage 16 then misses the writes of the seven
-  // transactions ahead. Those in stages 23 to 25 are held here, the others
-  // are merged one per stage as they pass stage 22.
+  // The RAMs are written from stage 23 so that their inputs come from flops,
+  // and a read presented at stage 15 sees only writes presented before it. It
+  // misses the writes of the eight transactions ahead. Those in stages 23 to
+  // 26 are held here, the others are merged one per stage as they pass stage 22.
   logic commit_valid_s23;
   logic commit_valid_s24;
   logic commit_valid_s25;
+  logic commit_valid_s26;
   position_place_t commit_place_s23;
   position_place_t commit_place_s24;
   position_place_t commit_place_s25;
+  position_place_t commit_place_s26;
   position_view_t commit_view_s23;
   position_view_t commit_view_s24;
   position_view_t commit_view_s25;
+  position_view_t commit_view_s26;
   position_commit_t commit_s24;
   position_commit_t commit_s25;
+  position_commit_t commit_s26;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       commit_valid_s23 <= 1'b0;
       commit_valid_s24 <= 1'b0;
       commit_valid_s25 <= 1'b0;
+      commit_valid_s26 <= 1'b0;
       commit_write_s23 <= 1'b0;
     end else begin
       commit_valid_s23 <= commit_s22.valid;
       commit_valid_s24 <= commit_valid_s23;
       commit_valid_s25 <= commit_valid_s24;
+      commit_valid_s26 <= commit_valid_s25;
       commit_write_s23 <= commit_write_s22;
     end
   end
@@ -270,17 +279,23 @@ module wptr_position
       commit_place_s25 <= commit_place_s24;
       commit_view_s25  <= commit_view_s24;
     end
+    if (commit_valid_s25) begin
+      commit_place_s26 <= commit_place_s25;
+      commit_view_s26  <= commit_view_s25;
+    end
   end
 
   assign commit_s23 = '{valid: commit_valid_s23, place: commit_place_s23, view: commit_view_s23};
   assign commit_s24 = '{valid: commit_valid_s24, place: commit_place_s24, view: commit_view_s24};
   assign commit_s25 = '{valid: commit_valid_s25, place: commit_place_s25, view: commit_view_s25};
+  assign commit_s26 = '{valid: commit_valid_s26, place: commit_place_s26, view: commit_view_s26};
 
   // STAGE 18 LOOKUP
   // verilator lint_off UNUSEDSIGNAL
   logic [CHOICES-1:0][POSITION_WAYS-1:0] lookup_matches_s18;  // read by the checker
   // verilator lint_on UNUSEDSIGNAL
   position_view_t lookup_view_s18;
+  position_view_t merged_s26_view_s18;
   position_view_t merged_s25_view_s18;
   position_view_t merged_s24_view_s18;
   position_view_t merged_s23_view_s18;
@@ -298,9 +313,16 @@ module wptr_position
       .view        (lookup_view_s18)
   );
 
-  wptr_position_merge u_merge_s25_at_s18 (
+  wptr_position_merge u_merge_s26_at_s18 (
       .place   (place_stage[STAGE_LOOKUP]),
       .view_in (lookup_view_s18),
+      .commit  (commit_s26),
+      .view_out(merged_s26_view_s18)
+  );
+
+  wptr_position_merge u_merge_s25_at_s18 (
+      .place   (place_stage[STAGE_LOOKUP]),
+      .view_in (merged_s26_view_s18),
       .commit  (commit_s25),
       .view_out(merged_s25_view_s18)
   );
@@ -372,20 +394,20 @@ module wptr_position
   );
 
   // STAGE 20 (D-1)
+  // Like stage 21, the vote is formed for both outcomes of the transaction in
+  // stage 22, and its accept picks the one to register.
+  position_view_t view_s22;
+  position_view_t post_s22;
+  position_commit_t [1:0] outcome_commit_s22;  // by the outcome of stage 22
+  position_view_t [1:0] outcome_view_s20;
+  vote_t [1:0] outcome_vote_s20;
   position_view_t merged_view_s20;
   position_view_t view_s21;
   position_report_delta_t [1:0] report_delta_s21;
   notional_t notional_delta_s21;
   logic [EXTRA_NOTIONAL_W-1:0] extra_notional_s21;
-  vote_t vote_s20;
   position_view_t post_s21;
-
-  wptr_position_merge u_merge_s22_at_s20 (
-      .place   (place_stage[STAGE_VOTE]),
-      .view_in (view_s20),
-      .commit  (commit_s22),
-      .view_out(merged_view_s20)
-  );
+  position_view_t [1:0] outcome_post_s21;
 
   // Report change for each outcome of the transaction ahead
   always_ff @(posedge clk) begin
@@ -404,33 +426,55 @@ module wptr_position
     end
   end
 
-  position_report_delta_t report_delta_actual_s21;
+  // verilator lint_off UNUSEDSIGNAL
+  position_report_delta_t report_delta_actual_s21;  // read by the checker
+  // verilator lint_on UNUSEDSIGNAL
 
   assign report_delta_actual_s21 = report_delta_s21[commits_s22];
 
-  wptr_position_vote u_vote (
-      .check_s20               (check_s20),
-      .two_ahead_commits       (commits_s22),
-      .op_s20                  (op_s20),
-      .place_s20               (place_stage[STAGE_VOTE]),
-      .headroom_s20            (headroom_s20),
-      .view_s20                (merged_view_s20),
-      .ahead_touches_s21       (touches_s21),
-      .ahead_op_s21            (op_s21),
-      .ahead_place_s21         (place_stage[STAGE_UPDATE]),
-      .ahead_notional_delta_s21(notional_delta_s21),
-      .ahead_report_delta_s21  (report_delta_actual_s21),
-      .ahead_post_s21          (post_s21),
-      .vote_s20                (vote_s20)
-  );
+  for (genvar outcome = 0; outcome < 2; outcome++) begin : g_vote
+    assign outcome_commit_s22[outcome] = '{
+            valid: touches_s22,
+            place: place_stage[STAGE_COMMIT],
+            view: outcome == 1 ? post_s22 : view_s22
+        };
+
+    wptr_position_merge u_merge_s22_at_s20 (
+        .place   (place_stage[STAGE_VOTE]),
+        .view_in (view_s20),
+        .commit  (outcome_commit_s22[outcome]),
+        .view_out(outcome_view_s20[outcome])
+    );
+
+    wptr_position_vote u_vote (
+        .check_s20               (check_s20),
+        .two_ahead_commits       (1'(outcome)),
+        .op_s20                  (op_s20),
+        .place_s20               (place_stage[STAGE_VOTE]),
+        .headroom_s20            (headroom_s20),
+        .view_s20                (outcome_view_s20[outcome]),
+        .ahead_touches_s21       (touches_s21),
+        .ahead_op_s21            (op_s21),
+        .ahead_place_s21         (place_stage[STAGE_UPDATE]),
+        .ahead_notional_delta_s21(notional_delta_s21),
+        .ahead_report_delta_s21  (report_delta_s21[outcome]),
+        .ahead_post_s21          (outcome_post_s21[outcome]),
+        .vote_s20                (outcome_vote_s20[outcome])
+    );
+  end
+
+  assign merged_view_s20 = outcome_view_s20[commits_s22];
 
   always_ff @(posedge clk) begin
     if (stage_valid[STAGE_VOTE]) begin
-      position_decision_vote_s21 <= vote_s20;
+      position_decision_vote_s21 <= outcome_vote_s20[commits_s22];
     end
   end
 
   // STAGE 21 (D)
+  // The merge and update run once for each outcome of the transaction in
+  // stage 22, and its accept only picks the result. This keeps the accept off
+  // the level sum clamps of the loop that closes in this stage.
   position_view_t merged_view_s21;
   // verilator lint_off UNUSEDSIGNAL
   logic created_s21;  // read by the checker
@@ -438,31 +482,43 @@ module wptr_position
   // verilator lint_on UNUSEDSIGNAL
   logic way_write_s21;
   logic [CHOICES-1:0] word_write_s21;
-  position_view_t view_s22;
-  position_view_t post_s22;
   logic [EXTRA_NOTIONAL_W-1:0] extra_notional_s22;
+  position_view_t [1:0] outcome_merged_s21;
+  logic [1:0] outcome_created_s21;
+  logic [1:0] outcome_freed_s21;
+  logic [1:0] outcome_way_write_s21;
+  logic [1:0][CHOICES-1:0] outcome_word_write_s21;
 
-  wptr_position_merge u_merge_s22_at_s21 (
-      .place   (place_stage[STAGE_UPDATE]),
-      .view_in (view_s21),
-      .commit  (commit_s22),
-      .view_out(merged_view_s21)
-  );
+  for (genvar outcome = 0; outcome < 2; outcome++) begin : g_update
+    wptr_position_merge u_merge_s22_at_s21 (
+        .place   (place_stage[STAGE_UPDATE]),
+        .view_in (view_s21),
+        .commit  (outcome_commit_s22[outcome]),
+        .view_out(outcome_merged_s21[outcome])
+    );
 
-  wptr_position_update u_update (
-      .check_s21         (check_s21),
-      .apply_s21         (apply_s21),
-      .op_s21            (op_s21),
-      .place_s21         (place_stage[STAGE_UPDATE]),
-      .view_s21          (merged_view_s21),
-      .notional_delta_s21(notional_delta_s21),
-      .report_delta_s21  (report_delta_actual_s21),
-      .post_s21          (post_s21),
-      .created_s21       (created_s21),
-      .freed_s21         (freed_s21),
-      .way_write_s21     (way_write_s21),
-      .word_write_s21    (word_write_s21)
-  );
+    wptr_position_update u_update (
+        .check_s21         (check_s21),
+        .apply_s21         (apply_s21),
+        .op_s21            (op_s21),
+        .place_s21         (place_stage[STAGE_UPDATE]),
+        .view_s21          (outcome_merged_s21[outcome]),
+        .notional_delta_s21(notional_delta_s21),
+        .report_delta_s21  (report_delta_s21[outcome]),
+        .post_s21          (outcome_post_s21[outcome]),
+        .created_s21       (outcome_created_s21[outcome]),
+        .freed_s21         (outcome_freed_s21[outcome]),
+        .way_write_s21     (outcome_way_write_s21[outcome]),
+        .word_write_s21    (outcome_word_write_s21[outcome])
+    );
+  end
+
+  assign merged_view_s21 = outcome_merged_s21[commits_s22];
+  assign post_s21 = outcome_post_s21[commits_s22];
+  assign created_s21 = outcome_created_s21[commits_s22];
+  assign freed_s21 = outcome_freed_s21[commits_s22];
+  assign way_write_s21 = outcome_way_write_s21[commits_s22];
+  assign word_write_s21 = outcome_word_write_s21[commits_s22];
 
   always_ff @(posedge clk) begin
     if (stage_valid[STAGE_UPDATE]) begin
