@@ -176,6 +176,26 @@ $(foreach top,$(LINT_TOPS),$(eval $(call check_rule,lint,$(top), \
 $(foreach top,$(ELAB_TOPS),$(eval $(call check_rule,elab,$(top), \
   scripts/elab_top $(RTL_LIST) $(BUILD)/elab $(top) $(MACRO_MODELS))))
 
+# Every task of every dv/formal/*/*.sby is one check. The time limit is
+# several times the longest task on a quiet machine, so that a proof still
+# ends on two loaded cores, and a task that reaches it fails.
+FORMAL_TIMEOUT ?= 600
+FORMAL_FILES := $(sort $(wildcard dv/formal/*/*.sby))
+formal_tasks = $(or $(shell awk '/^\[/ {section = $$0; next} \
+  section == "[tasks]" && NF {sub(/:.*/, "", $$1); print $$1}' $(1)),default)
+formal_result = $(BUILD)/formal/$(basename $(notdir $(1)))_$(2).result
+FORMAL_RESULTS := $(foreach file,$(FORMAL_FILES),$(foreach task,$(call formal_tasks,$(file)), \
+  $(call formal_result,$(file),$(task))))
+
+define formal_rule
+$(call formal_result,$(1),$(2)): FORCE
+	@mkdir -p $(BUILD)/formal
+	@FORMAL_TIMEOUT=$(FORMAL_TIMEOUT) scripts/formal $(1) $(2) $$@
+endef
+
+$(foreach file,$(FORMAL_FILES),$(foreach task,$(call formal_tasks,$(file)), \
+  $(eval $(call formal_rule,$(file),$(task)))))
+
 # A mutant row starts after the builds of its tests, so the objects its own
 # build shares with them are already in the cache.
 MUTANT_TABLE := dv/mutants/mutants.tsv
@@ -214,13 +234,14 @@ CI_FIRST := $(call ci_targets,$(BUILD)/test/top/build.status \
   $(patsubst %,$(BUILD)/test/%/build.status,$(LONG_BUILDS)) \
   $(patsubst %,$(BUILD)/test/%/seed_%,$(LONG_TESTS)))
 
-ci: $(CI_FIRST) $(filter $(BUILD)/test/top_%,$(TEST_RESULTS)) $(BUILD_STATUSES) $(MUTANT_RESULTS) \
-  $(TEST_RESULTS) $(LINT_RESULTS) $(ELAB_RESULTS)
+ci: $(CI_FIRST) $(FORMAL_RESULTS) $(filter $(BUILD)/test/top_%,$(TEST_RESULTS)) $(BUILD_STATUSES) \
+  $(MUTANT_RESULTS) $(TEST_RESULTS) $(LINT_RESULTS) $(ELAB_RESULTS)
 	@status=0; \
 	echo "LINT"; scripts/test_summary $(LINT_RESULTS) || status=1; \
 	echo "TEST"; scripts/test_summary $(TEST_RESULTS) || status=1; \
 	echo "ELAB"; scripts/test_summary $(ELAB_RESULTS) || status=1; \
 	echo "MUTANTS"; scripts/test_summary $(MUTANT_RESULTS) || status=1; \
+	echo "FORMAL"; scripts/test_summary $(FORMAL_RESULTS) || status=1; \
 	exit $$status
 
 test: $(TEST_RESULTS)
@@ -241,9 +262,8 @@ elab: $(ELAB_RESULTS)
 mutants: $(MUTANT_RESULTS)
 	@scripts/test_summary $(MUTANT_RESULTS)
 
-# SymbiYosys proofs at small sizes, one line per proof
-formal:
-	@FORMAL_BUILD=$(BUILD)/formal scripts/formal
+formal: $(FORMAL_RESULTS)
+	@scripts/test_summary $(FORMAL_RESULTS)
 
 clean:
 	rm -rf $(BUILD)/test $(BUILD)/lint $(BUILD)/elab $(BUILD)/mutants $(BUILD)/formal \

@@ -43,9 +43,9 @@ finding is `doc/design_review.rst`. Software sees the block through
 ## Build and test
 
 The test command is `make ci`, which runs every check of `make lint`,
-`make test`, `make elab` and `make mutants` in one job pool, so `make ci -j N`
+`make test`, `make elab`, `make mutants` and `make formal` in one job pool, so `make ci -j N`
 keeps N jobs busy whatever their stage. Every lint top, elab top, test build,
-test run and mutant row is one job, and ci prints one summary per stage at the
+test run, mutant row and proof task is one job, and ci prints one summary per stage at the
 end and fails if any stage failed. `.ci/run` checks the tools, installs
 ccache from Debian if it is missing and calls
 `make ci -j $(nproc) --output-sync=target VERILATOR_JOBS=2`. The tools are
@@ -74,8 +74,11 @@ Verilator 5.052, slang and Yosys with `read_slang`.
   fails. A row is killed only when one of its tests fails. A build failure,
   a time-out or a survivor fails the run, unless a survivor's row carries a
   waiver.
-- `make formal` runs the SymbiYosys proofs in `dv/formal` (not part of
-  `make ci`, because it takes several minutes).
+- `make formal` runs every task of every `dv/formal/*/*.sby` as one job,
+  with the log and work area of each in `build/formal`. A task fails when
+  it reaches its time limit of 600 s (`FORMAL_TIMEOUT`) or when SymbiYosys
+  ends with any status but PASS, so an undecided proof fails. A task listed
+  as `proof/task` in `dv/formal/known_fail` is reported apart.
 - `make coverage` builds the top testbench with line and toggle coverage in
   `build/coverage`, runs `top_random` on seeds 1 to 3 and eight directed
   top tests (`COVERAGE_TESTS`), merges the results into
@@ -298,8 +301,6 @@ per RAM is in `doc/architecture.rst`.
   conversion (8.9 GB) and most of the rest in the one large test function,
   which is compiled at `-O0`. Splitting the test process of the top-level
   testbench into several functions was proposed and not tried.
-- `make formal` is not part of `make ci`. It took 137 s on a quiet
-  machine, but on a loaded machine two proofs reached their 120 s limit.
 - Coverage was measured before the egress and arithmetic rework and was not
   run again.
 - Hold slack before clock-tree synthesis is -10 ps on input ports wired
