@@ -100,6 +100,43 @@ module wptr_egress_queue_checker #(
     ))
     else $error("port %0d: head changed before its pop", port);
 
+    // Watched record
+    // The first push that finds no record watched becomes the watched one,
+    // and the pushes ahead of it on the port are counted down by its pops.
+    logic watch_held_q;
+    logic [ENTRY_W-1:0] watch_entry_q;
+    logic [COUNT_W-1:0] watch_ahead_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        watch_held_q  <= 1'b0;
+        watch_ahead_q <= '0;
+      end else if (watch_held_q && pop[port]) begin
+        if (watch_ahead_q == '0) begin
+          watch_held_q <= 1'b0;
+        end else begin
+          watch_ahead_q <= watch_ahead_q - 1'b1;
+        end
+      end else if (!watch_held_q && push) begin
+        watch_held_q  <= 1'b1;
+        watch_ahead_q <= count[port] - COUNT_W'(pop[port]);
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!watch_held_q && push) begin
+        watch_entry_q <= push_entry;
+      end
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        watch_held_q && pop[port] && watch_ahead_q == '0 |-> head_entry[port] == watch_entry_q)
+    else $error("port %0d: watched record %h left as %h", port, watch_entry_q, head_entry[port]);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        watch_held_q |-> watch_ahead_q < count[port])
+    else $error("port %0d: watched record lost with %0d ahead", port, watch_ahead_q);
+
     // Ordering
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
