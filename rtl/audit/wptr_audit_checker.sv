@@ -34,7 +34,8 @@ module wptr_audit_checker
     input logic                            m_axi_audit_wready,
     input logic                            m_axi_audit_bvalid,
     input logic                            m_axi_audit_bready,
-    input logic     [                31:0] audit_csr_producer
+    input logic     [                31:0] audit_csr_producer,
+    input logic     [                31:0] audit_csr_dropped
 );
 
   localparam logic [63:0] STROBE_EVEN = {32'h0, 32'hFFFF_FFFF};
@@ -292,6 +293,99 @@ module wptr_audit_checker
         sequence_q[STAGE_F1]
     );
 
+  // DROPS
+  assert property (@(posedge clk) disable iff (!rst_n)
+      txn_s1.valid && !claim_taken_s1 |=> audit_csr_dropped == $past(
+      audit_csr_dropped
+  ) + 1'b1)
+  else $error("drop of sequence %0d not counted", $past(txn_s1.sequence_number));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(txn_s1.valid && !claim_taken_s1) |=> audit_csr_dropped == $past(
+      audit_csr_dropped
+  ))
+  else $error("drop counted with no dropped transaction");
+
+  // WATCHED TRANSACTION
+  // A transaction sequenced while none is watched is followed to stage 22.
+  // Its record, if its claim was taken, must be the next one written after
+  // the records buffered ahead of it, lower half first within a beat.
+  logic [STAGE_F1:CLAIM_STAGE] watch_pipe_q;
+  logic watch_taken_q;
+  sequence_t watch_sequence_q;
+  logic watch_start;
+  logic watch_push;
+  logic watch_held_q;
+  logic [31:0] watch_ahead_q;
+  logic lower_written;
+  logic upper_written;
+  logic [31:0] written;
+  logic watch_in_lower;
+  logic watch_in_upper;
+
+  assign watch_start = txn_s1.valid && watch_pipe_q == '0 && !watch_held_q;
+  assign watch_push = watch_pipe_q[STAGE_F1] && watch_taken_q;
+  assign lower_written = m_axi_audit_wvalid && m_axi_audit_wready && m_axi_audit_wstrb[0];
+  assign upper_written = m_axi_audit_wvalid && m_axi_audit_wready && m_axi_audit_wstrb[32];
+  assign written = 32'(lower_written) + 32'(upper_written);
+  assign watch_in_lower = watch_held_q && lower_written && watch_ahead_q == 0;
+  assign watch_in_upper = watch_held_q && upper_written && watch_ahead_q == 32'(lower_written);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      watch_pipe_q  <= '0;
+      watch_taken_q <= 1'b0;
+      watch_held_q  <= 1'b0;
+      watch_ahead_q <= '0;
+    end else begin
+      watch_pipe_q <= {watch_pipe_q[STAGE_F1-1:CLAIM_STAGE], watch_start};
+      if (watch_start) begin
+        watch_taken_q <= claim_taken_s1;
+      end
+      if (watch_push) begin
+        watch_held_q  <= 1'b1;
+        watch_ahead_q <= records_unwritten - written;
+      end else if (watch_in_lower || watch_in_upper) begin
+        watch_held_q <= 1'b0;
+      end else if (watch_held_q) begin
+        watch_ahead_q <= watch_ahead_q - written;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (watch_start) begin
+      watch_sequence_q <= txn_s1.sequence_number;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      watch_pipe_q[STAGE_F1] |-> record_taken_s22 == watch_taken_q &&
+      decided_s22.txn.sequence_number == watch_sequence_q)
+  else $error("stage 22 of watched sequence %0d: record %b", watch_sequence_q, record_taken_s22);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      watch_in_lower |-> m_axi_audit_wdata[SEQUENCE_W-1:0] == watch_sequence_q)
+  else
+    $error(
+        "record of sequence %0d written for %0d",
+        m_axi_audit_wdata[SEQUENCE_W-1:0],
+        watch_sequence_q
+    );
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      watch_in_upper |-> m_axi_audit_wdata[256+:SEQUENCE_W] == watch_sequence_q)
+  else
+    $error(
+        "record of sequence %0d written for %0d",
+        m_axi_audit_wdata[256+:SEQUENCE_W],
+        watch_sequence_q
+    );
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      watch_held_q |-> watch_ahead_q < records_unwritten)
+  else $error("watched sequence %0d lost with %0d ahead", watch_sequence_q, watch_ahead_q);
+
 endmodule
 
 bind wptr_audit wptr_audit_checker #(
@@ -327,5 +421,6 @@ bind wptr_audit wptr_audit_checker #(
     .m_axi_audit_wready(m_axi_audit_wready),
     .m_axi_audit_bvalid(m_axi_audit_bvalid),
     .m_axi_audit_bready(m_axi_audit_bready),
-    .audit_csr_producer(audit_csr_producer)
+    .audit_csr_producer(audit_csr_producer),
+    .audit_csr_dropped(audit_csr_dropped)
 );
