@@ -2,18 +2,27 @@
 package wptr_pkg;
 
   // SIZES
+  // Layout and gate-level runs build the largest tables small, so that the
+  // gate fits one netlist. Record fields keep their shipped widths.
+`ifdef WPTR_LAYOUT_SIZES
+  localparam int unsigned INSTRUMENTS = 1024;
+  localparam int unsigned ORDER_SLOTS = 2048;
+  localparam int unsigned INDEX_BUCKETS = 256;  // per choice
+  localparam int unsigned POSITION_BUCKETS = 512;  // per choice
+`else
+  localparam int unsigned INSTRUMENTS = 65536;
+  localparam int unsigned ORDER_SLOTS = 131072;
+  localparam int unsigned INDEX_BUCKETS = 16384;  // per choice
+  localparam int unsigned POSITION_BUCKETS = 32768;  // per choice
+`endif
   localparam int unsigned STRATEGY_PORTS = 8;
   localparam int unsigned VENUE_PORTS = 8;
-  localparam int unsigned INSTRUMENTS = 65536;
   localparam int unsigned ACCOUNTS = 4096;
   localparam int unsigned GROUPS = 1024;
   localparam int unsigned FIRMS = 256;
-  localparam int unsigned ORDER_SLOTS = 131072;
   localparam int unsigned TICK_TABLES = 256;
   localparam int unsigned TICK_BANDS = 8;
-  localparam int unsigned INDEX_BUCKETS = 16384;  // per choice
   localparam int unsigned INDEX_WAYS = 8;
-  localparam int unsigned POSITION_BUCKETS = 32768;  // per choice
   localparam int unsigned POSITION_WAYS = 4;
   localparam int unsigned EGRESS_RECORDS = 32;  // per venue
   localparam int unsigned EGRESS_CANCEL_RESERVE = 4;
@@ -26,11 +35,11 @@ package wptr_pkg;
   localparam int unsigned RECORD_W = BEAT_W * BEATS_PER_RECORD;
   localparam int unsigned SESSION_W = $clog2(STRATEGY_PORTS);
   localparam int unsigned VENUE_W = $clog2(VENUE_PORTS);
-  localparam int unsigned INSTRUMENT_W = $clog2(INSTRUMENTS);
+  localparam int unsigned INSTRUMENT_W = 16;
   localparam int unsigned ACCOUNT_W = $clog2(ACCOUNTS);
   localparam int unsigned GROUP_W = $clog2(GROUPS);
   localparam int unsigned FIRM_W = $clog2(FIRMS);
-  localparam int unsigned SLOT_W = $clog2(ORDER_SLOTS);
+  localparam int unsigned SLOT_W = 17;
   localparam int unsigned GENERATION_W = 16;
   localparam int unsigned EPOCH_W = 16;
   localparam int unsigned TICK_TABLE_W = $clog2(TICK_TABLES);
