@@ -306,10 +306,12 @@ synth-units:
 	@UNIT_JOBS=$(UNIT_JOBS) SYN_JOBS=$(SYN_JOBS) BUILD=$(BUILD) syn/units $(BUILD)/syn $(RUNS)
 
 # The reset is timed after placement, so this run synthesizes on its own.
+# Layout builds the reduced table sizes of the package.
+LAYOUT_DEFINES ?= -D WPTR_LAYOUT_SIZES
 pnr:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 	@mkdir -p $(SYN_WORK)
-	WPTR_TIME_RESET=1 $(SYN_FLOW) FLOW_VARIANT=pnr finish
+	WPTR_TIME_RESET=1 $(SYN_FLOW) FLOW_VARIANT=pnr VERILOG_DEFINES="$(LAYOUT_DEFINES)" finish
 	WPTR_TIME_RESET=1 WPTR_TIMING_STAGE=6_final $(SYN_FLOW) FLOW_VARIANT=pnr \
 	  run RUN_SCRIPT=$(abspath syn/timing.tcl) RUN_LOG_NAME_STEM=6_3_timing
 	@syn/summary $(SYN_WORK) $(TOP) pnr 6_final

@@ -38,3 +38,13 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # FLOORPLAN
 export CORE_UTILIZATION ?= 40
 export MACRO_PLACE_HALO = 2 2
+
+# LAYOUT
+# A unit laid out on its own has thousands of ports for its area, so its pins
+# are placed one track apart. A block whose pins still do not fit the edge of
+# the die gets a lower utilization as LAYOUT_UTILIZATION_<top>.
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+LAYOUT_UTILIZATION_wptr_decision = 20
+ifneq ($(LAYOUT_UTILIZATION_$(TOP)),)
+  export CORE_UTILIZATION = $(LAYOUT_UTILIZATION_$(TOP))
+endif

@@ -16,9 +16,13 @@ set_output_delay -min $io_min_delay -clock clk -reference_pin $port_reference [a
 
 # RESET
 # The reset tree is not buffered before placement, so synthesis times data pins
-# only. The place and route run sets WPTR_TIME_RESET to check recovery and
-# removal as well.
-set_false_path -from [get_ports rst_n]
+# only. The place and route run sets WPTR_TIME_RESET and then times rst_n like
+# any other input, recovery and removal included, because in the gate every
+# unit takes it from the release flop of the reset synchronizer.
+set reset_ports [get_ports -quiet rst_n]
 if {![info exists ::env(WPTR_TIME_RESET)]} {
+  if {[llength $reset_ports] > 0} {
+    set_false_path -from $reset_ports
+  }
   set_false_path -to [all_registers -async_pins]
 }
