@@ -277,7 +277,7 @@ SYN_FLOW = TMPDIR=/tmp $(MAKE) --no-print-directory -C $(SYN_WORK) -f $(FLOW_HOM
   DESIGN_CONFIG=$(abspath syn/config.mk) TOP=$(TOP) WORK_HOME=$(SYN_WORK) NUM_CORES=$(SYN_JOBS) \
   VERILOG_TOP_PARAMS="$(SYN_PARAMS)"
 
-.PHONY: synth synth-ports synth-buffered synth-units pnr
+.PHONY: synth synth-ports synth-buffered synth-units pnr pnr-report
 
 synth:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
@@ -315,3 +315,9 @@ pnr:
 	WPTR_TIME_RESET=1 WPTR_TIMING_STAGE=6_final $(SYN_FLOW) FLOW_VARIANT=pnr \
 	  run RUN_SCRIPT=$(abspath syn/timing.tcl) RUN_LOG_NAME_STEM=6_3_timing
 	@syn/summary $(SYN_WORK) $(TOP) pnr 6_final
+
+# One row per laid-out block, from every pnr work area or from PNR_BLOCKS.
+PNR_BLOCKS ?= $(shell find $(BUILD)/syn -mindepth 5 -maxdepth 5 -path '*/logs/asap7/*/pnr' \
+  2>/dev/null | sed 's:/logs/.*::' | xargs -r -n1 basename | sort)
+pnr-report:
+	@syn/pnr_report $(addprefix $(BUILD)/syn/,$(PNR_BLOCKS))

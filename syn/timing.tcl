@@ -53,5 +53,24 @@ puts $summary "cells $logic_cells"
 foreach corner $::env(CORNERS) {
   puts $summary [format "setup_slack_%s %.1f" $corner [sta::worst_slack -scene $corner -max]]
   puts $summary [format "hold_slack_%s %.1f" $corner [sta::worst_slack -scene $corner -min]]
+  puts $summary [format "setup_tns_%s %.1f" $corner [sta::total_negative_slack -scene $corner -max]]
+  puts $summary [format "hold_tns_%s %.1f" $corner [sta::total_negative_slack -scene $corner -min]]
+}
+
+# Signal nets with two or more pins and no wire in the database
+if {$stage eq "6_final"} {
+  set unrouted 0
+  foreach net [[ord::get_db_block] getNets] {
+    if {[$net getSigType] ne "SIGNAL"} {
+      continue
+    }
+    if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
+      continue
+    }
+    if {[$net getWire] eq "NULL"} {
+      incr unrouted
+    }
+  }
+  puts $summary "unrouted_nets $unrouted"
 }
 close $summary
