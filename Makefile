@@ -321,3 +321,56 @@ PNR_BLOCKS ?= $(shell find $(BUILD)/syn -mindepth 5 -maxdepth 5 -path '*/logs/as
   2>/dev/null | sed 's:/logs/.*::' | xargs -r -n1 basename | sort)
 pnr-report:
 	@syn/pnr_report $(addprefix $(BUILD)/syn/,$(PNR_BLOCKS))
+
+# GATE-LEVEL SIMULATION
+# The whole gate at the reduced sizes in one netlist from the flow's synthesis,
+# run in Icarus on the ASAP7 cell models. None of it is part of ci. The
+# netlist build is a large synthesis, so it runs under the shared lock.
+GATE_WORK := $(abspath $(BUILD)/syn/wptr_top_gate)
+GATE_NETLIST := $(GATE_WORK)/results/asap7/wptr_top/gate/1_2_yosys.v
+GATE_CELLS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v)) \
+  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+GATE_BUILD := $(BUILD)/gate
+IVERILOG ?= iverilog
+VVP ?= vvp
+
+.PHONY: gate-netlist gate-reset gate-smoke-build gate-smoke
+
+gate-netlist:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	@mkdir -p $(GATE_WORK)
+	TMPDIR=/tmp $(MAKE) --no-print-directory -C $(GATE_WORK) -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(abspath syn/config.mk) TOP=wptr_top WORK_HOME=$(GATE_WORK) \
+	  NUM_CORES=$(SYN_JOBS) FLOW_VARIANT=gate VERILOG_DEFINES="$(LAYOUT_DEFINES)" synth
+
+gate-reset:
+	@test -f $(GATE_NETLIST) || { echo "no gate netlist, run make gate-netlist"; exit 1; }
+	@mkdir -p $(GATE_BUILD)
+	$(IVERILOG) -g2012 -o $(GATE_BUILD)/reset.vvp -s wptr_gate_reset_tb \
+	  dv/gate/wptr_gate_reset_tb.sv $(GATE_NETLIST) $(MACRO_MODELS) $(GATE_CELLS)
+	$(VVP) -n $(GATE_BUILD)/reset.vvp | tee $(GATE_BUILD)/reset.log
+	@grep -q '^PASS' $(GATE_BUILD)/reset.log
+
+# The top testbench with the gate netlist in place of the RTL, on top_smoke.
+# Verilator reads the cell models' UDPs but not their timing, so the cells
+# here skip the specify warnings. Build under the shared lock, like the top.
+GATE_SMOKE_BUILD := $(GATE_BUILD)/smoke
+GATE_SMOKE_WAIVERS := -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN -Wno-MULTIDRIVEN
+
+gate-smoke-build:
+	@test -f $(GATE_NETLIST) || { echo "no gate netlist, run make gate-netlist"; exit 1; }
+	@mkdir -p $(GATE_SMOKE_BUILD)
+	@if $(VERILATOR) $(VERILATOR_TEST_FLAGS) $(BUILD_FLAGS_top) $(GATE_SMOKE_WAIVERS) \
+	    $(GATE_NETLIST) $(MACRO_MODELS) $(GATE_CELLS) -f dv/top/tb.f --top-module wptr_top_tb \
+	    --Mdir $(GATE_SMOKE_BUILD)/obj -o Vtb >$(GATE_SMOKE_BUILD)/build.log 2>&1; then \
+	  echo ok >$(GATE_SMOKE_BUILD)/build.status; \
+	else \
+	  echo failed >$(GATE_SMOKE_BUILD)/build.status; \
+	  echo "gate smoke build failed, see $(GATE_SMOKE_BUILD)/build.log"; exit 1; \
+	fi
+
+gate-smoke:
+	@mkdir -p $(GATE_BUILD)/top_smoke
+	@scripts/run_test top_smoke 1 dv/gate $(GATE_SMOKE_BUILD) $(GATE_BUILD)/top_smoke \
+	  $(TEST_TIMEOUT) +test=smoke
+	@scripts/test_summary $(GATE_BUILD)/top_smoke/seed_1.result
