@@ -35,6 +35,7 @@ finding is `doc/design_review.rst`. Software sees the block through
 | `dv/model` | Transaction-level reference model |
 | `dv/top` | Top-level testbench, its tests (`tests`), test plan and known failures |
 | `dv/formal` | SymbiYosys proofs at small sizes |
+| `dv/gate` | Gate-level testbench of the synthesized netlist |
 | `dv/mutants` | Deliberate test bugs (mutant table) |
 | `doc` | Specification, architecture, design review |
 | `sw` | Register header |
@@ -89,6 +90,20 @@ Verilator 5.052, slang and Yosys with `read_slang`.
   `make synth-buffered TOP=<module>` times a synthesized block again after
   OpenROAD's `repair_design` has buffered its high-fanout nets, with no
   wires, and `make synth-units` adds that estimate to its tables.
+- `make pnr-report` prints one row per laid-out block in `build/syn`, or per
+  block of `PNR_BLOCKS`, from the flow's reports: cells, area, utilization,
+  worst and total negative setup slack at WC, worst hold slack at BC, router
+  DRC count, unrouted nets, wire length and run time. A missing report or a
+  line it cannot parse fails it.
+- `make gate-netlist` synthesizes the whole gate at the reduced sizes of
+  `WPTR_LAYOUT_SIZES` into one netlist with the flow's synthesis step. It is
+  a large synthesis, so it runs under the shared lock like the top build.
+- `make gate-reset` runs that netlist in Icarus on the ASAP7 cell models from
+  unknown state. It fails if a ready is not low in the init sweep, or if any
+  valid, ready, last, interrupt or AXI response output is unknown in any of
+  the 512 cycles after it.
+- `make gate-smoke-build` builds the top testbench with the netlist in place
+  of the RTL in Verilator, and `make gate-smoke` runs `top_smoke` on it.
 
 Unit tests compile their C++ at `-O1`, one file at a time rather than in
 groups (`UNIT_BUILD_FLAGS`). The top build does the same
