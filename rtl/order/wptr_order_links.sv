@@ -14,7 +14,7 @@ module wptr_order_links
     output links_count_t  [STRATEGY_PORTS-1:0] links_csr_session_count
 );
 
-  localparam int unsigned READ_LATENCY = 2;
+  localparam int unsigned READ_LATENCY = 2;  // after the input register of the RAMs
   localparam int unsigned FORWARD_DEPTH = 3;  // writes still invisible to a read, stages l4 to l6
 
   if (LINKS_RESULT_LATENCY != READ_LATENCY + 2) begin : g_bad_latency
@@ -40,8 +40,10 @@ module wptr_order_links
   walker_read_t walker_read_l2;
   walker_read_t walker_read_l3;
   logic remove_l0;
+  logic walker_read_l0;
 
   assign remove_l0 = order_links_op_l0.valid && order_links_op_l0.kind == LINKS_REMOVE;
+  assign walker_read_l0 = walker_links_read_l0.valid && !remove_l0;
   assign links_walker_read_ready = !remove_l0;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -56,7 +58,7 @@ module wptr_order_links
       links_op_l1 <= order_links_op_l0;
       links_op_l2 <= links_op_l1;
       links_op_l3 <= links_op_l2;
-      walker_read_l1.valid <= walker_links_read_l0.valid && !remove_l0;
+      walker_read_l1.valid <= walker_read_l0;
       walker_read_l1.slot <= walker_links_read_l0.slot;
       walker_read_l2 <= walker_read_l1;
       walker_read_l3 <= walker_read_l2;
@@ -64,52 +66,59 @@ module wptr_order_links
   end
 
   // LINK RAMS
-  logic remove_l1;
-  logic next_read_enable_l1;
-  slot_t next_read_address_l1;
+  // Reads are presented in l0 so that the input register of the RAMs adds no
+  // stage. Writes are presented in l3, which keeps them visible to the same
+  // reads as before, so the forwarding window is unchanged.
+  logic next_read_enable_l0;
+  slot_t next_read_address_l0;
   next_word_t next_read_l3;
   prev_word_t prev_read_l3;
+  logic next_write_l3;
+  next_write_t next_write_data_l3;
+  logic prev_write_l3;
+  prev_write_t prev_write_data_l3;
 
   logic [FORWARD_DEPTH-1:0] next_write_valid_q;  // index 0 is stage l4
   next_write_t next_write_q[FORWARD_DEPTH];
   logic [FORWARD_DEPTH-1:0] prev_write_valid_q;
   prev_write_t prev_write_q[FORWARD_DEPTH];
 
-  assign remove_l1 = links_op_l1.valid && links_op_l1.kind == LINKS_REMOVE;
-  assign next_read_enable_l1 = remove_l1 || walker_read_l1.valid;
-  assign next_read_address_l1 = remove_l1 ? links_op_l1.slot : walker_read_l1.slot;
+  assign next_read_enable_l0  = remove_l0 || walker_read_l0;
+  assign next_read_address_l0 = remove_l0 ? order_links_op_l0.slot : walker_links_read_l0.slot;
 
   wptr_ram_1r1w #(
       .DEPTH(ORDER_SLOTS),
       .WIDTH($bits(next_word_t)),
-      .READ_LATENCY(READ_LATENCY)
+      .READ_LATENCY(READ_LATENCY),
+      .INPUT_REGISTER(1'b1)
   ) u_next_ram (
       .clk(clk),
-      .read_enable(next_read_enable_l1),
-      .read_address(next_read_address_l1),
+      .read_enable(next_read_enable_l0),
+      .read_address(next_read_address_l0),
       .read_data(next_read_l3),
-      .write_enable(next_write_valid_q[0]),
-      .write_address(next_write_q[0].address),
-      .write_data(next_write_q[0].word)
+      .write_enable(next_write_l3),
+      .write_address(next_write_data_l3.address),
+      .write_data(next_write_data_l3.word)
   );
 
   wptr_ram_1r1w #(
       .DEPTH(ORDER_SLOTS),
       .WIDTH($bits(prev_word_t)),
-      .READ_LATENCY(READ_LATENCY)
+      .READ_LATENCY(READ_LATENCY),
+      .INPUT_REGISTER(1'b1)
   ) u_prev_ram (
       .clk(clk),
-      .read_enable(remove_l1),
-      .read_address(links_op_l1.slot),
+      .read_enable(remove_l0),
+      .read_address(order_links_op_l0.slot),
       .read_data(prev_read_l3),
-      .write_enable(prev_write_valid_q[0]),
-      .write_address(prev_write_q[0].address),
-      .write_data(prev_write_q[0].word)
+      .write_enable(prev_write_l3),
+      .write_address(prev_write_data_l3.address),
+      .write_data(prev_write_data_l3.word)
   );
 
   // FORWARDING
-  // A read in l1 misses the writes of the three operations directly ahead,
-  // so those are taken from the write history, the youngest winning.
+  // A read presented in l0 misses the writes of the three operations directly
+  // ahead, so those are taken from the write history, the youngest winning.
   logic remove_l3;
   slot_t read_slot_l3;
   next_word_t next_word_l3;
@@ -137,10 +146,6 @@ module wptr_order_links
 
   next_link_t head_l3;
   logic remove_head_l3;
-  logic next_write_l3;
-  next_write_t next_write_data_l3;
-  logic prev_write_l3;
-  prev_write_t prev_write_data_l3;
   logic head_write_l3;
   next_link_t head_new_l3;
   logic count_up_l3;
