@@ -161,9 +161,10 @@ module wptr_rate
       session_tat_s22 : session_tat_q[session_s19];
 
   // ACCOUNT STATE
-  // The init sweep clears every TAT. Writes from stage 22 miss the read made
-  // in stage 17 for up to two cycles, so they are held in a buffer and merged
-  // with the read data in stage 19.
+  // The init sweep clears every TAT. A read presented in stage 16 misses the
+  // commits of the six slots ahead. The two nearest are left to the buckets,
+  // the commit in stage 22 is taken directly, and the three before it are
+  // held in a buffer, all merged with the read data in stage 19.
   logic account_commit_s22;
   account_t account_key_s22;
   tat_t account_tat_s22;
@@ -181,9 +182,10 @@ module wptr_rate
   assign account_write_tat = init_active ? '0 : account_tat_s22;
 
   wptr_ram_1r1w #(
-      .DEPTH       (ACCOUNTS),
-      .WIDTH       (TAT_W),
-      .READ_LATENCY(READ_LATENCY)
+      .DEPTH         (ACCOUNTS),
+      .WIDTH         (TAT_W),
+      .READ_LATENCY  (READ_LATENCY),
+      .INPUT_REGISTER(1'b1)
   ) u_account_tat (
       .clk          (clk),
       .read_enable  (stage_checked[STAGE_READ]),

@@ -8,9 +8,9 @@ package wptr_rate_pkg;
   localparam int unsigned STAGE_PREPARE = 14;  // tolerance and bounds, four stages
   localparam int unsigned PREPARE_STAGES = 4;
   localparam int unsigned STAGE_PAIR = STAGE_PREPARE + PREPARE_STAGES;  // meets the slot ahead
-  localparam int unsigned STAGE_READ = 17;  // account state read
-  localparam int unsigned READ_LATENCY = 2;
-  localparam int unsigned STAGE_BASE = STAGE_READ + READ_LATENCY;  // state up to stage 22 merged
+  localparam int unsigned STAGE_READ = 16;  // account state read presented
+  localparam int unsigned READ_LATENCY = 2;  // after the input register
+  localparam int unsigned STAGE_BASE = STAGE_READ + 1 + READ_LATENCY;  // state up to stage 22 merged
   localparam int unsigned STAGE_COMMIT = STAGE_D + 1;
   localparam int unsigned WRITE_BUFFER_DEPTH = STAGE_BASE - STAGE_READ;
 

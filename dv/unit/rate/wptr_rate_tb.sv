@@ -12,7 +12,7 @@ module wptr_rate_tb;
   localparam longint ACCEPT_OFFSET = longint'(STAGE_D) + 1 - longint'(STAGE_TXN);
   localparam longint PARAMS_OFFSET = longint'(SEQ_POINT_RATE_CONFIG) + longint'(STAGE_TXN);
   localparam int DRAIN_CYCLES = int'(ACCEPT_OFFSET) + 4;
-  localparam int DISTANCES = 6;
+  localparam int DISTANCES = 7;
   localparam int WATCHDOG_CYCLES = 3_000_000;
   localparam longint unsigned INTERVAL_FAST = 384;  // 1,000,000 orders per second
   localparam longint unsigned INTERVAL_SLOW = 384_000_000;  // 1 order per second
