@@ -92,10 +92,14 @@ module wptr_egress_queue
     if (!rst_n) begin
       read_slot_q <= '0;
       store_read_valid_s1 <= 1'b0;
-      store_read_port_s1 <= '0;
     end else begin
       read_slot_q <= read_slot_q + 1'b1;
       store_read_valid_s1 <= store_read;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (store_read) begin
       store_read_port_s1 <= read_slot_q;
     end
   end

@@ -144,10 +144,14 @@ module wptr_mass_cancel
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      host_filter_q  <= 1'b0;
-      host_account_q <= '0;
+      host_filter_q <= 1'b0;
     end else if (csr_mass_cancel_request) begin
-      host_filter_q  <= csr_mass_cancel_command.account_filter;
+      host_filter_q <= csr_mass_cancel_command.account_filter;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (csr_mass_cancel_request) begin
       host_account_q <= csr_mass_cancel_command.account;
     end
   end
@@ -293,10 +297,8 @@ module wptr_mass_cancel
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       visit_active_q <= 1'b0;
-      visit_link_q <= '0;
       visit_step_done_q <= 1'b0;
       visit_next_known_q <= 1'b0;
-      visit_next_q <= '0;
       read_pending_q <= 1'b0;
       read_age_q <= '0;
       read_line_q <= '0;
@@ -309,7 +311,6 @@ module wptr_mass_cancel
 
       if (walk_start || (visit_end && !visit_next.list_end)) begin
         visit_active_q <= 1'b1;
-        visit_link_q <= walk_start ? place_boundary[walk_start_place] : visit_next;
         visit_step_done_q <= 1'b0;
         visit_next_known_q <= 1'b0;
         read_pending_q <= 1'b1;
@@ -319,9 +320,8 @@ module wptr_mass_cancel
         if (visit_end) begin
           visit_active_q <= 1'b0;
         end
-        visit_step_done_q <= visit_step_done;
+        visit_step_done_q  <= visit_step_done;
         visit_next_known_q <= visit_next_known;
-        visit_next_q <= visit_next;
         if (read_taken || visit_removed) begin
           read_pending_q <= 1'b0;
         end
@@ -337,6 +337,15 @@ module wptr_mass_cancel
       if (walk_start && place_boundary[walk_start_place].list_end) begin
         visit_active_q <= 1'b0;
       end
+    end
+  end
+
+  // The next link is read only while it is known, so it loads only then.
+  always_ff @(posedge clk) begin
+    if (walk_start || (visit_end && !visit_next.list_end)) begin
+      visit_link_q <= walk_start ? place_boundary[walk_start_place] : visit_next;
+    end else if (visit_next_known) begin
+      visit_next_q <= visit_next;
     end
   end
 

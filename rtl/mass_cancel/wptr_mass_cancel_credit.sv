@@ -31,27 +31,34 @@ module wptr_mass_cancel_credit
   assign cancel_s0.venue = arbiter_sequencer_header_s0.venue;
 
   // STAGES 1 TO 21
-  cancel_entry_t line_q[CANCEL_LINE_DEPTH];
+  logic [CANCEL_LINE_DEPTH-1:0] line_valid_q;
+  venue_t line_venue_q[CANCEL_LINE_DEPTH];
   cancel_count_t count_q[VENUE_PORTS];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int stage = 0; stage < CANCEL_LINE_DEPTH; stage++) begin
-        line_q[stage] <= '0;
-      end
+      line_valid_q <= '0;
       for (int venue = 0; venue < VENUE_PORTS; venue++) begin
         count_q[venue] <= '0;
       end
     end else begin
-      line_q[0] <= cancel_s0;
-      for (int stage = 1; stage < CANCEL_LINE_DEPTH; stage++) begin
-        line_q[stage] <= line_q[stage-1];
-      end
+      line_valid_q <= {line_valid_q[CANCEL_LINE_DEPTH-2:0], cancel_s0.valid};
       for (int venue = 0; venue < VENUE_PORTS; venue++) begin
         count_q[venue] <= count_q[venue]
             + cancel_count_t'(cancel_s0.valid && cancel_s0.venue == venue_t'(venue))
-            - cancel_count_t'(line_q[CANCEL_LINE_DEPTH-1].valid &&
-                              line_q[CANCEL_LINE_DEPTH-1].venue == venue_t'(venue));
+            - cancel_count_t'(line_valid_q[CANCEL_LINE_DEPTH-1] &&
+                              line_venue_q[CANCEL_LINE_DEPTH-1] == venue_t'(venue));
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cancel_s0.valid) begin
+      line_venue_q[0] <= cancel_s0.venue;
+    end
+    for (int stage = 1; stage < CANCEL_LINE_DEPTH; stage++) begin
+      if (line_valid_q[stage-1]) begin
+        line_venue_q[stage] <= line_venue_q[stage-1];
       end
     end
   end

@@ -32,12 +32,21 @@ module wptr_order_links
   } prev_write_t;
 
   // OPERATION PIPELINE
-  // A walker read uses the next memory only in cycles without a remove.
-  links_op_t links_op_l1;
-  links_op_t links_op_l2;
+  // A walker read uses the next memory only in cycles without a remove. The
+  // fields of an operation or a read are loaded only under its valid bit.
+  logic op_valid_l1;
+  logic op_valid_l2;
+  logic op_valid_l3;
+  links_op_t op_fields_l1;
+  links_op_t op_fields_l2;
+  links_op_t op_fields_l3;
   links_op_t links_op_l3;
-  walker_read_t walker_read_l1;
-  walker_read_t walker_read_l2;
+  logic walker_valid_l1;
+  logic walker_valid_l2;
+  logic walker_valid_l3;
+  slot_t walker_slot_l1;
+  slot_t walker_slot_l2;
+  slot_t walker_slot_l3;
   walker_read_t walker_read_l3;
   logic remove_l0;
   logic walker_read_l0;
@@ -48,22 +57,49 @@ module wptr_order_links
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      links_op_l1 <= '0;
-      links_op_l2 <= '0;
-      links_op_l3 <= '0;
-      walker_read_l1 <= '0;
-      walker_read_l2 <= '0;
-      walker_read_l3 <= '0;
+      op_valid_l1 <= 1'b0;
+      op_valid_l2 <= 1'b0;
+      op_valid_l3 <= 1'b0;
+      walker_valid_l1 <= 1'b0;
+      walker_valid_l2 <= 1'b0;
+      walker_valid_l3 <= 1'b0;
     end else begin
-      links_op_l1 <= order_links_op_l0;
-      links_op_l2 <= links_op_l1;
-      links_op_l3 <= links_op_l2;
-      walker_read_l1.valid <= walker_read_l0;
-      walker_read_l1.slot <= walker_links_read_l0.slot;
-      walker_read_l2 <= walker_read_l1;
-      walker_read_l3 <= walker_read_l2;
+      op_valid_l1 <= order_links_op_l0.valid;
+      op_valid_l2 <= op_valid_l1;
+      op_valid_l3 <= op_valid_l2;
+      walker_valid_l1 <= walker_read_l0;
+      walker_valid_l2 <= walker_valid_l1;
+      walker_valid_l3 <= walker_valid_l2;
     end
   end
+
+  always_ff @(posedge clk) begin
+    if (order_links_op_l0.valid) begin
+      op_fields_l1 <= order_links_op_l0;
+    end
+    if (op_valid_l1) begin
+      op_fields_l2 <= op_fields_l1;
+    end
+    if (op_valid_l2) begin
+      op_fields_l3 <= op_fields_l2;
+    end
+    if (walker_read_l0) begin
+      walker_slot_l1 <= walker_links_read_l0.slot;
+    end
+    if (walker_valid_l1) begin
+      walker_slot_l2 <= walker_slot_l1;
+    end
+    if (walker_valid_l2) begin
+      walker_slot_l3 <= walker_slot_l2;
+    end
+  end
+
+  always_comb begin
+    links_op_l3 = op_fields_l3;
+    links_op_l3.valid = op_valid_l3;
+  end
+
+  assign walker_read_l3 = '{valid: walker_valid_l3, slot: walker_slot_l3};
 
   // LINK RAMS
   // Reads are presented in l0 so that the input register of the RAMs adds no
@@ -254,11 +290,11 @@ module wptr_order_links
   end
 
   // RESULTS
-  links_result_t result_l3;
+  logic result_valid_l4;
+  next_word_t result_word_l4;
+  logic remove_valid_l4;
+  links_remove_t remove_notice_l4;
   links_remove_t remove_notice_l3;
-
-  assign result_l3.valid = walker_read_l3.valid;
-  assign result_l3.word = next_word_l3;
 
   assign remove_notice_l3.valid = remove_l3;
   assign remove_notice_l3.session = links_op_l3.session;
@@ -268,12 +304,28 @@ module wptr_order_links
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      links_walker_result_l4 <= '0;
-      links_walker_remove_l4 <= '0;
+      result_valid_l4 <= 1'b0;
+      remove_valid_l4 <= 1'b0;
     end else begin
-      links_walker_result_l4 <= result_l3;
-      links_walker_remove_l4 <= remove_notice_l3;
+      result_valid_l4 <= walker_read_l3.valid;
+      remove_valid_l4 <= remove_l3;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    if (walker_read_l3.valid) begin
+      result_word_l4 <= next_word_l3;
+    end
+    if (remove_l3) begin
+      remove_notice_l4 <= remove_notice_l3;
+    end
+  end
+
+  assign links_walker_result_l4 = '{valid: result_valid_l4, word: result_word_l4};
+
+  always_comb begin
+    links_walker_remove_l4 = remove_notice_l4;
+    links_walker_remove_l4.valid = remove_valid_l4;
   end
 
 endmodule
