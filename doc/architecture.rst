@@ -192,6 +192,82 @@ least 24 cycles earlier. The order unit keeps the slots allocated in the last
 24 cycles in a small window and treats a report naming one of them as stale.
 A working venue never meets this case.
 
+Session lists
+~~~~~~~~~~~~~
+
+``wptr_order_links`` keeps a doubly linked list of the live orders of each
+session, newest first. The head and the count of each session are registers,
+and the next and prev words of every slot are in two 1R1W RAMs that take
+their inputs through the input register. Link stage l\ *n* is *n* cycles
+after an operation or a walker read is presented.
+
+- In l0 the RAM reads are presented: the next word of the removed slot or of
+  the walker's slot, and the prev word of the removed slot. A walker read is
+  refused beside a remove.
+- In l3 the read data arrives and is merged with the write history. The
+  update presents at most one next write and one prev write to the RAMs in
+  the same cycle, and registers the head and the count.
+- In l4 the walker result and the remove notice leave the unit.
+
+A write presented in cycle *c* is seen by every RAM read presented from
+*c* + 1 on. The write history holds the writes of the three operations in
+l4 to l6. For an operation B that follows an operation A by *d* cycles, B
+finds the words that A wrote as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Distance *d*
+     - Source of A's write in B's l3
+   * - 1 to 3
+     - Write history entry *d* - 1, the youngest match winning
+   * - 4
+     - RAM, because A's write was presented in the cycle before B's read
+       (through the wrapper's bypass on macros)
+   * - 5 or more
+     - RAM
+
+Heads and counts are written at the end of A's l3 and read in B's l3, so B
+sees them from *d* = 1. A walker read presented beside an insert sees
+nothing of that insert. The distances are the same as when the reads were
+presented in l1 and the writes in l4, so the unit's behaviour did not
+change. The ``order_links`` unit test runs each directed case at distances
+1 to 5.
+
+Account rate state
+~~~~~~~~~~~~~~~~~~
+
+``wptr_rate`` keeps the session TATs in registers and the account TATs in a
+1R1W RAM with the input register. The account read is presented at stage 16
+and its data arrives at stage 19, where the commits that the read missed are
+merged in. A slot commits its TAT at stage 22, in the cycle its accept
+arrives. For slots A and B of one account, B *d* cycles behind A, B finds
+A's TAT as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Distance *d*
+     - Source of A's TAT for B
+   * - 1
+     - D-1 pair logic, which evaluates B for both outcomes of A
+   * - 2
+     - Stage 20, from A's stage 22 when A is accepted
+   * - 3
+     - Stage 19, from A's commit in the same cycle
+   * - 4 to 6
+     - Stage 19, write buffer entry *d* - 4
+   * - 7 or more
+     - RAM (7 through the wrapper's bypass on macros)
+
+With the read at stage 17 the buffer had two entries and distance 6 came
+from the RAM. Session TATs take the commit in stage 22 at distance 3 and the
+registers beyond. The ``rate`` unit test builds the RAM from macros and
+counts same-bucket tokens at every distance from 1 to 7, failing if any
+distance has fewer than 100.
+
 State and RAMs
 --------------
 
@@ -319,14 +395,14 @@ instances.
      - 1R1W
      - 2
      - fakeregfile_128x64, 1,024 x 2 = 2,048
-     - Updated after D
+     - Updated after D, input register
    * - Session links, prev
      - ``wptr_order_links``
      - 131,072 x 33
      - 1R1W
      - 2
      - fakeregfile_128x64, 1,024 x 1 = 1,024
-     - Updated after D
+     - Updated after D, input register
    * - Disconnect flags
      - ``wptr_mass_cancel_flags``
      - 2 x 4,096 x 1
@@ -375,7 +451,7 @@ instances.
      - 1R1W
      - 2
      - fakeregfile_128x64, 32 x 1 = 32
-     - Zeroed by the init sweep
+     - Zeroed by the init sweep, input register
    * - Decision payload ring
      - ``wptr_decision``
      - 32 x 456

@@ -120,7 +120,8 @@ assertions on, from random initial state, on fixed seeds.
   effects, young-order matches, cancel and replace pending states, report
   checks (epoch, generation, echo, age), overfill.
 - Session order lists: per-session doubly linked lists updated after D with
-  forwarding, with a walker read port.
+  forwarding, with a walker read port. The next and prev RAMs take their
+  inputs through registered copies, one per group of 16 macros.
 - Instrument table, account hierarchy and shadow banks: banked attributes,
   tick tables, limits and kill bits, M9 computed on load, reference prices
   with their sequence point, AXI4 bulk-load slave, commit taken in its own
@@ -135,7 +136,8 @@ assertions on, from random initial state, on fixed seeds.
   one carry-save tree each, overflow at the 128-bit edge,
   lot and tick divisibility, tick bands, collar and staleness, order
   notional limits, fixed 12-cycle latency.
-- Rate limiter: session and account token buckets in virtual-scheduling form.
+- Rate limiter: session and account token buckets in virtual-scheduling form,
+  with the account state RAM behind registered copies of its inputs.
 - Decision: vote selection by the accept of the transaction ahead, reason
   priority, kill, links and gate closed at their sequence points.
 - Egress: 32-record venue queues with credits and the cancel reserve, and
@@ -193,7 +195,7 @@ buffers the high-fanout nets, still with zero wire load.
 | `wptr_egress` | 1 | 71,824 | 9,860 um2 | 17 | 692.6 ps | not run |
 | `wptr_mass_cancel` | 1 | 66,394 | 8,662 um2 | 0 | 303.3 ps | not run |
 | `wptr_account` | 1 | 58,951 | 7,774 um2 | 58 | 1,202.2 ps | 1,104.3 ps |
-| `wptr_rate` | 1 | 45,470 | 6,397 um2 | 32 | 616.5 ps | not run |
+| `wptr_rate` | 1 | 45,852 | 6,504 um2 | 32 | 573.8 ps | not run |
 | `wptr_decision` | 1 | 29,569 | 3,979 um2 | 8 | 107.2 ps | 3.5 ps |
 | `wptr_audit` | 1 | 14,026 | 2,100 um2 | 4 | 1,021.6 ps | not run |
 | `wptr_csr` | 1 | 13,697 | 2,053 um2 | 0 | 533.7 ps | 496.8 ps |
@@ -223,6 +225,11 @@ take their inputs through the wrappers' `INPUT_REGISTER` copies, one per
 group of 16 macros, where one register drove 352 macro address pins
 (-19,638.9 ps, now 504.3 ps).
 
+The rate limiter reads its account state RAM through the `INPUT_REGISTER`
+copies as well. Its row above is from after that change, with the worst path
+from `decision_rate_accept_s22` into the D-1 TAT register of the account
+bucket. It was 45,470 cells and 616.5 ps before.
+
 The stage-7 operand logic of `wptr_decision` is the longest path in logic
 depth, about 35 cells from `order_decision_view_s7` to the operands of
 `wptr_arith`. It meets on its own with 107.2 ps raw and 3.5 ps buffered at
@@ -249,11 +256,13 @@ per RAM is in `doc/architecture.rst`.
 ## Known issues
 
 - Timing of the whole gate is not closed; this was the second attempt.
-  `wptr_order_links` fails before placement by -40,199.6 ps on one gate that
-  drives the address pins of its 2,048 next-link macros, and meets with
-  1,029.7 ps once that net is buffered (`make synth-buffered`). Its RAMs do
-  not use the wrappers' `INPUT_REGISTER` copies yet, because that moves their
-  address one stage earlier in the list update pipeline, which was not done.
+  `wptr_order_links` failed before placement by -40,199.6 ps on one gate that
+  drove the address pins of its 2,048 next-link macros, and met with
+  1,029.7 ps once that net was buffered (`make synth-buffered`). Its RAMs now
+  take their inputs through the wrappers' `INPUT_REGISTER` copies, with the
+  reads presented one stage earlier, but `make synth TOP=wptr_order_links`
+  has not been run on the new RTL, so its row in the synthesis table and the
+  linked gate figures are from before the change.
 - `make synth` of `wptr_order` and `wptr_position` did not finish. Both ran
   for 2 h 50 min on the shared machine, 2 h 20 min of it in ABC mapping, and
   were stopped to free memory for the final test run, so the gate was linked
