@@ -14,7 +14,7 @@ module wptr_order_links
     output links_count_t  [STRATEGY_PORTS-1:0] links_csr_session_count
 );
 
-  localparam int unsigned READ_LATENCY = 2;
+  localparam int unsigned READ_LATENCY = 2;  // after the input register of the RAMs
   localparam int unsigned FORWARD_DEPTH = 3;  // writes still invisible to a read, stages l4 to l6
 
   if (LINKS_RESULT_LATENCY != READ_LATENCY + 2) begin : g_bad_latency
@@ -32,84 +32,129 @@ module wptr_order_links
   } prev_write_t;
 
   // OPERATION PIPELINE
-  // A walker read uses the next memory only in cycles without a remove.
-  links_op_t links_op_l1;
-  links_op_t links_op_l2;
+  // A walker read uses the next memory only in cycles without a remove. The
+  // fields of an operation or a read are loaded only under its valid bit.
+  logic op_valid_l1;
+  logic op_valid_l2;
+  logic op_valid_l3;
+  links_op_t op_fields_l1;
+  links_op_t op_fields_l2;
+  links_op_t op_fields_l3;
   links_op_t links_op_l3;
-  walker_read_t walker_read_l1;
-  walker_read_t walker_read_l2;
+  logic walker_valid_l1;
+  logic walker_valid_l2;
+  logic walker_valid_l3;
+  slot_t walker_slot_l1;
+  slot_t walker_slot_l2;
+  slot_t walker_slot_l3;
   walker_read_t walker_read_l3;
   logic remove_l0;
+  logic walker_read_l0;
 
   assign remove_l0 = order_links_op_l0.valid && order_links_op_l0.kind == LINKS_REMOVE;
+  assign walker_read_l0 = walker_links_read_l0.valid && !remove_l0;
   assign links_walker_read_ready = !remove_l0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      links_op_l1 <= '0;
-      links_op_l2 <= '0;
-      links_op_l3 <= '0;
-      walker_read_l1 <= '0;
-      walker_read_l2 <= '0;
-      walker_read_l3 <= '0;
+      op_valid_l1 <= 1'b0;
+      op_valid_l2 <= 1'b0;
+      op_valid_l3 <= 1'b0;
+      walker_valid_l1 <= 1'b0;
+      walker_valid_l2 <= 1'b0;
+      walker_valid_l3 <= 1'b0;
     end else begin
-      links_op_l1 <= order_links_op_l0;
-      links_op_l2 <= links_op_l1;
-      links_op_l3 <= links_op_l2;
-      walker_read_l1.valid <= walker_links_read_l0.valid && !remove_l0;
-      walker_read_l1.slot <= walker_links_read_l0.slot;
-      walker_read_l2 <= walker_read_l1;
-      walker_read_l3 <= walker_read_l2;
+      op_valid_l1 <= order_links_op_l0.valid;
+      op_valid_l2 <= op_valid_l1;
+      op_valid_l3 <= op_valid_l2;
+      walker_valid_l1 <= walker_read_l0;
+      walker_valid_l2 <= walker_valid_l1;
+      walker_valid_l3 <= walker_valid_l2;
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (order_links_op_l0.valid) begin
+      op_fields_l1 <= order_links_op_l0;
+    end
+    if (op_valid_l1) begin
+      op_fields_l2 <= op_fields_l1;
+    end
+    if (op_valid_l2) begin
+      op_fields_l3 <= op_fields_l2;
+    end
+    if (walker_read_l0) begin
+      walker_slot_l1 <= walker_links_read_l0.slot;
+    end
+    if (walker_valid_l1) begin
+      walker_slot_l2 <= walker_slot_l1;
+    end
+    if (walker_valid_l2) begin
+      walker_slot_l3 <= walker_slot_l2;
+    end
+  end
+
+  always_comb begin
+    links_op_l3 = op_fields_l3;
+    links_op_l3.valid = op_valid_l3;
+  end
+
+  assign walker_read_l3 = '{valid: walker_valid_l3, slot: walker_slot_l3};
+
   // LINK RAMS
-  logic remove_l1;
-  logic next_read_enable_l1;
-  slot_t next_read_address_l1;
+  // Reads are presented in l0 so that the input register of the RAMs adds no
+  // stage. Writes are presented in l3, which keeps them visible to the same
+  // reads as before, so the forwarding window is unchanged.
+  logic next_read_enable_l0;
+  slot_t next_read_address_l0;
   next_word_t next_read_l3;
   prev_word_t prev_read_l3;
+  logic next_write_l3;
+  next_write_t next_write_data_l3;
+  logic prev_write_l3;
+  prev_write_t prev_write_data_l3;
 
   logic [FORWARD_DEPTH-1:0] next_write_valid_q;  // index 0 is stage l4
   next_write_t next_write_q[FORWARD_DEPTH];
   logic [FORWARD_DEPTH-1:0] prev_write_valid_q;
   prev_write_t prev_write_q[FORWARD_DEPTH];
 
-  assign remove_l1 = links_op_l1.valid && links_op_l1.kind == LINKS_REMOVE;
-  assign next_read_enable_l1 = remove_l1 || walker_read_l1.valid;
-  assign next_read_address_l1 = remove_l1 ? links_op_l1.slot : walker_read_l1.slot;
+  assign next_read_enable_l0  = remove_l0 || walker_read_l0;
+  assign next_read_address_l0 = remove_l0 ? order_links_op_l0.slot : walker_links_read_l0.slot;
 
   wptr_ram_1r1w #(
       .DEPTH(ORDER_SLOTS),
       .WIDTH($bits(next_word_t)),
-      .READ_LATENCY(READ_LATENCY)
+      .READ_LATENCY(READ_LATENCY),
+      .INPUT_REGISTER(1'b1)
   ) u_next_ram (
       .clk(clk),
-      .read_enable(next_read_enable_l1),
-      .read_address(next_read_address_l1),
+      .read_enable(next_read_enable_l0),
+      .read_address(next_read_address_l0),
       .read_data(next_read_l3),
-      .write_enable(next_write_valid_q[0]),
-      .write_address(next_write_q[0].address),
-      .write_data(next_write_q[0].word)
+      .write_enable(next_write_l3),
+      .write_address(next_write_data_l3.address),
+      .write_data(next_write_data_l3.word)
   );
 
   wptr_ram_1r1w #(
       .DEPTH(ORDER_SLOTS),
       .WIDTH($bits(prev_word_t)),
-      .READ_LATENCY(READ_LATENCY)
+      .READ_LATENCY(READ_LATENCY),
+      .INPUT_REGISTER(1'b1)
   ) u_prev_ram (
       .clk(clk),
-      .read_enable(remove_l1),
-      .read_address(links_op_l1.slot),
+      .read_enable(remove_l0),
+      .read_address(order_links_op_l0.slot),
       .read_data(prev_read_l3),
-      .write_enable(prev_write_valid_q[0]),
-      .write_address(prev_write_q[0].address),
-      .write_data(prev_write_q[0].word)
+      .write_enable(prev_write_l3),
+      .write_address(prev_write_data_l3.address),
+      .write_data(prev_write_data_l3.word)
   );
 
   // FORWARDING
-  // A read in l1 misses the writes of the three operations directly ahead,
-  // so those are taken from the write history, the youngest winning.
+  // A read presented in l0 misses the writes of the three operations directly
+  // ahead, so those are taken from the write history, the youngest winning.
   logic remove_l3;
   slot_t read_slot_l3;
   next_word_t next_word_l3;
@@ -137,10 +182,6 @@ module wptr_order_links
 
   next_link_t head_l3;
   logic remove_head_l3;
-  logic next_write_l3;
-  next_write_t next_write_data_l3;
-  logic prev_write_l3;
-  prev_write_t prev_write_data_l3;
   logic head_write_l3;
   next_link_t head_new_l3;
   logic count_up_l3;
@@ -249,11 +290,11 @@ module wptr_order_links
   end
 
   // RESULTS
-  links_result_t result_l3;
+  logic result_valid_l4;
+  next_word_t result_word_l4;
+  logic remove_valid_l4;
+  links_remove_t remove_notice_l4;
   links_remove_t remove_notice_l3;
-
-  assign result_l3.valid = walker_read_l3.valid;
-  assign result_l3.word = next_word_l3;
 
   assign remove_notice_l3.valid = remove_l3;
   assign remove_notice_l3.session = links_op_l3.session;
@@ -263,12 +304,28 @@ module wptr_order_links
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      links_walker_result_l4 <= '0;
-      links_walker_remove_l4 <= '0;
+      result_valid_l4 <= 1'b0;
+      remove_valid_l4 <= 1'b0;
     end else begin
-      links_walker_result_l4 <= result_l3;
-      links_walker_remove_l4 <= remove_notice_l3;
+      result_valid_l4 <= walker_read_l3.valid;
+      remove_valid_l4 <= remove_l3;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    if (walker_read_l3.valid) begin
+      result_word_l4 <= next_word_l3;
+    end
+    if (remove_l3) begin
+      remove_notice_l4 <= remove_notice_l3;
+    end
+  end
+
+  assign links_walker_result_l4 = '{valid: result_valid_l4, word: result_word_l4};
+
+  always_comb begin
+    links_walker_remove_l4 = remove_notice_l4;
+    links_walker_remove_l4.valid = remove_valid_l4;
   end
 
 endmodule
