@@ -106,10 +106,12 @@ SHARED_SOURCES := $(shell find rtl dv/model dv/common -type f 2>/dev/null)
 FAILED_BUILDS := $(shell grep -lx failed $(BUILD)/test/*/build.status 2>/dev/null)
 
 # Every task of the top-level testbench carries Verilator's no_inline_task
-# metacomment, so each task is one C++ function instead of a copy at each of
-# its calls. Verilator reports such a task as IMPURE where it reads or drives
-# a testbench signal. The warning is turned off because the task still
-# simulates correctly, it only loses the check for pure code.
+# metacomment, so it is built as one C++ function rather than copied into
+# each caller. Verilator warns (IMPURE) that it cannot order the testbench
+# signals such a task reads or drives against the rest of the model. The
+# warning is off because most tasks drive or wait on testbench signals.
+# At -O0 the build needs about 40% less compiler time, but the top-level
+# tests take seven to eight times the CPU time they take at -O1.
 BUILD_FLAGS_top := -Wno-IMPURE -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 --output-groups 0
 
 # A unit test runs for seconds, so its C++ is compiled at -O1, which builds

@@ -166,7 +166,7 @@ assertions on, from random initial state, on fixed seeds.
 |---|---|---|---|
 | Last ingress beat to first output beat, uncontended, accepted and rejected, every exponent from -9 to 0, extreme operands, every type | 28 cycles or fewer, fixed | 26 cycles for every record | `make test TESTS="top_latency top_latency_sweep"` |
 | Sequencing to first output beat, every output of every top-level test whose port held nothing older | fixed | 24 cycles | every `top_*` test (scoreboard check) |
-| Sustained decisions, 8 ports, 10% same key as the transaction before | 1 per cycle | 1.0000 per cycle over 3,170 cycles, 9.97% same key, no idle cycle with a record waiting, 0.00% venue busy | `make test TESTS=top_line_rate` |
+| Sustained decisions, 8 ports, 10% same key as the transaction before | 1 per cycle | 1.0000 per cycle over 3,170 cycles, 11.28% same key, no idle cycle with a record waiting, 0.00% venue busy | `make test TESTS=top_line_rate` |
 | Orders decided after a KILL write or a link drop | blocked within 4 cycles | every decision equals the model's, which blocks every order decided 2 or more cycles after the event | `make test TESTS=top_kill_pipeline` |
 | Live orders with no index-full reject, 131,072 live then 16,384 cycles of churn | 131,072 | 131,072 live, the next new order rejected as order table full, 4,092 slots reused at the right generation, no index-full reject | `make test-long` (`top_client_id_churn`) |
 | Commit between two consecutive orders | no lost cycle | 128 of 128 transaction pairs around the switch in consecutive cycles, first new-bank transaction 2 cycles after the write | `make test TESTS=top_commit_no_gap` |
@@ -301,7 +301,26 @@ per RAM is in `doc/architecture.rst`.
   conversion (8.9 GB) and most of the rest in the one large test function,
   which was compiled at `-O0`. These figures predate the `no_inline_task`
   marking of the top-level testbench tasks, and `make ci` has not been timed
-  again since.
+  again since. The table below gives the top build and the 56 runs of
+  `dv/top/tests` before and after that marking, measured on the shared
+  8-core machine at load averages from 6 to 26, so the CPU times compare
+  better than the wall times.
+
+| Step | Measured by | Inlined tasks | `no_inline_task` |
+|---|---|---|---|
+| Top build, wall time | `make build/test/top/build.status` | 17 min 44 s | 15 min 33 s |
+| Top build, CPU time | same | 1,105 s | 613 s |
+| Top build, largest process | same | 9.1 GB | 0.56 GB |
+| Verilator conversion | same | 189 s, 8.9 GB | 24 s, 0.40 GB |
+| Top-level runs, wall time at `-j3` | `make test` with the 56 runs of `dv/top/tests` | 17 min 45 s | 3 min 46 s |
+| Top-level runs, CPU time | same | 775 s | 243 s |
+
+- Verilator's manual warns that it cannot schedule the signals that a task
+  it does not inline reads or writes outside itself (`IMPURE`), so such a
+  simulation may differ from other simulators. Every task of the top-level
+  testbench is built that way, with the warning off. No ordering fault has
+  been seen, but no other simulator has been run on the top-level tests to
+  compare.
 - `make formal` is not part of `make ci`. It took 137 s on a quiet
   machine, but on a loaded machine two proofs reached their 120 s limit.
 - Coverage was measured before the egress and arithmetic rework and was not
