@@ -59,8 +59,9 @@ Verilator 5.052, slang and Yosys with `read_slang`.
   run ends with a line `N passed, N failed`.
 - `make test TESTS="fifo top_smoke"` runs a subset.
 - `make test-long` runs the top-level tests of `dv/top/tests_long`, which
-  are too long for `make ci` (the client-ID churn at 131,072 live orders
-  runs for about 12 minutes), with a time-out of 7,200 s per run.
+  are too long for `make ci` (on a loaded machine the full mass-cancel
+  walk took about 6 minutes and the client-ID churn at 131,072 live orders
+  about 3 minutes), with a time-out of 7,200 s per run.
 - `make lint` runs `verilator --lint-only -Wall` and slang on every top in
   `LINT_TOPS`, `wptr_top` included, with the log of each top in
   `build/lint/<top>.out`. Waivers are in `rtl/lint_waivers.vlt` with their
