@@ -33,7 +33,9 @@ module wptr_mass_cancel_checker
     input logic                                                  mass_cancel_csr_done,
     input logic                                                  mass_cancel_csr_ready,
     input logic                                                  csr_mass_cancel_request,
-    input wptr_csr_pkg::mass_cancel_command_t                    csr_mass_cancel_command
+    input wptr_csr_pkg::mass_cancel_command_t                    csr_mass_cancel_command,
+    input venue_set_t                                            credit_step_ok,
+    input links_remove_t                                         links_walker_remove_l4
 );
 
   localparam int unsigned READ_BOUND = 32;
@@ -154,6 +156,58 @@ module wptr_mass_cancel_checker
   assert property (@(posedge clk) disable iff (!rst_n) visit_end |-> visit_active_q)
   else $error("visit ended while idle");
 
+  // HOST REQUEST BOUND
+  // A host request for one session, made while the unit is idle, must end
+  // within HOST_END_BOUND cycles when every venue keeps its step credit, no
+  // other request arrives, the list holds at most one order, every read is
+  // taken at once, every step is granted within STEP_GRANT_WAIT cycles and
+  // leaves stage 22 STAGE_F1 cycles after its grant. The bound is checked
+  // only while all of these hold.
+  localparam int unsigned HOST_END_BOUND = 34;
+  localparam int unsigned STEP_GRANT_WAIT = 2;
+
+  logic bound_start;
+  logic bound_fair;
+  logic bound_active_q;
+  logic [STAGE_F1-1:0] grant_line_q;
+  int unsigned bound_elapsed_q;
+  int unsigned grant_wait_q;
+
+  assign bound_start = csr_mass_cancel_request && !csr_mass_cancel_command.all_sessions &&
+      !mass_cancel_csr_busy && step_count_q == '0 &&
+      place_event == PLACES'(1) << (2 * int'(csr_mass_cancel_command.session) + 1);
+  assign bound_fair = credit_step_ok == '1 && !links_walker_remove_l4.valid &&
+      (!walker_links_read_l0.valid || links_walker_read_ready) &&
+      (!result_wanted || links_walker_result_l4.word.link.list_end) &&
+      step_leaves_s22 == grant_line_q[STAGE_F1-1] &&
+      (!mass_cancel_arbiter_request || arbiter_mass_cancel_grant ||
+       grant_wait_q < STEP_GRANT_WAIT);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bound_active_q <= 1'b0;
+      grant_line_q <= '0;
+      bound_elapsed_q <= 0;
+      grant_wait_q <= 0;
+    end else begin
+      grant_line_q <= {grant_line_q[STAGE_F1-2:0], arbiter_mass_cancel_grant};
+      grant_wait_q <= mass_cancel_arbiter_request && !arbiter_mass_cancel_grant ?
+          grant_wait_q + 1 : 0;
+      if (bound_start && grant_line_q == '0) begin
+        bound_active_q  <= 1'b1;
+        bound_elapsed_q <= 1;
+      end else if (bound_active_q) begin
+        bound_active_q  <= mass_cancel_csr_busy && bound_fair && place_event == '0;
+        bound_elapsed_q <= bound_elapsed_q + 1;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bound_active_q && bound_fair |-> !mass_cancel_csr_busy ||
+      bound_elapsed_q < HOST_END_BOUND)
+  else $error("host request busy for %0d cycles", bound_elapsed_q);
+
 endmodule
 
 bind wptr_mass_cancel wptr_mass_cancel_checker u_wptr_mass_cancel_checker (
@@ -186,5 +240,7 @@ bind wptr_mass_cancel wptr_mass_cancel_checker u_wptr_mass_cancel_checker (
     .mass_cancel_csr_done(mass_cancel_csr_done),
     .mass_cancel_csr_ready(mass_cancel_csr_ready),
     .csr_mass_cancel_request(csr_mass_cancel_request),
-    .csr_mass_cancel_command(csr_mass_cancel_command)
+    .csr_mass_cancel_command(csr_mass_cancel_command),
+    .credit_step_ok(credit_step_ok),
+    .links_walker_remove_l4(links_walker_remove_l4)
 );
