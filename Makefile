@@ -177,9 +177,10 @@ $(foreach top,$(ELAB_TOPS),$(eval $(call check_rule,elab,$(top), \
   scripts/elab_top $(RTL_LIST) $(BUILD)/elab $(top) $(MACRO_MODELS))))
 
 # Every task of every dv/formal/*/*.sby is one check. The time limit is
-# several times the longest task on a quiet machine, so that a proof still
-# ends on two loaded cores, and a task that reaches it fails.
-FORMAL_TIMEOUT ?= 600
+# about 3.5 times the longest task seen on a heavily loaded machine (339 s),
+# so that a proof still ends on two loaded cores. A task that reaches it
+# fails.
+FORMAL_TIMEOUT ?= 1200
 FORMAL_FILES := $(sort $(wildcard dv/formal/*/*.sby))
 formal_tasks = $(or $(shell awk '/^\[/ {section = $$0; next} \
   section == "[tasks]" && NF {sub(/:.*/, "", $$1); print $$1}' $(1)),default)

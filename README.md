@@ -43,13 +43,13 @@ finding is `doc/design_review.rst`. Software sees the block through
 ## Build and test
 
 The test command is `make ci`, which runs every check of `make lint`,
-`make test`, `make elab`, `make mutants` and `make formal` in one job pool, so `make ci -j N`
-keeps N jobs busy whatever their stage. Every lint top, elab top, test build,
-test run, mutant row and proof task is one job, and ci prints one summary per stage at the
-end and fails if any stage failed. `.ci/run` checks the tools, installs
-ccache from Debian if it is missing and calls
-`make ci -j $(nproc) --output-sync=target VERILATOR_JOBS=2`. The tools are
-Verilator 5.052, slang and Yosys with `read_slang`.
+`make test`, `make elab`, `make mutants` and `make formal` in one job pool,
+so `make ci -j N` keeps N jobs busy whatever their stage. Every lint top,
+elab top, test build, test run, mutant row and proof task is one job, and
+ci prints one summary per stage at the end and fails if any stage failed.
+`.ci/run` checks the tools, installs ccache from Debian if it is missing and
+calls `make ci -j $(nproc) --output-sync=target VERILATOR_JOBS=2`. The tools
+are Verilator 5.052, slang, Yosys with `read_slang` and SymbiYosys.
 
 - `make test` builds every `dv/unit/*/sim.f` with Verilator (assertions on)
   and runs it on its fixed seeds from random initial state. The top-level
@@ -76,9 +76,12 @@ Verilator 5.052, slang and Yosys with `read_slang`.
   waiver.
 - `make formal` runs every task of every `dv/formal/*/*.sby` as one job,
   with the log and work area of each in `build/formal`. A task fails when
-  it reaches its time limit of 600 s (`FORMAL_TIMEOUT`) or when SymbiYosys
+  it reaches its time limit of 1,200 s (`FORMAL_TIMEOUT`) or when SymbiYosys
   ends with any status but PASS, so an undecided proof fails. A task listed
-  as `proof/task` in `dv/formal/known_fail` is reported apart.
+  as `proof/task` in `dv/formal/known_fail` is reported apart. Every proof
+  has a cover task that shows its harness reaches the cases the proof is
+  about. The proofs, their sizes and depths are in the table of formal
+  proofs under Measured results.
 - `make coverage` builds the top testbench with line and toggle coverage in
   `build/coverage`, runs `top_random` on seeds 1 to 3 and eight directed
   top tests (`COVERAGE_TESTS`), merges the results into
@@ -171,7 +174,7 @@ assertions on, from random initial state, on fixed seeds.
 | Live orders with no index-full reject, 131,072 live then 16,384 cycles of churn | 131,072 | 131,072 live, the next new order rejected as order table full, 4,092 slots reused at the right generation, no index-full reject | `make test-long` (`top_client_id_churn`) |
 | Commit between two consecutive orders | no lost cycle | 128 of 128 transaction pairs around the switch in consecutive cycles, first new-bank transaction 2 cycles after the write | `make test TESTS=top_commit_no_gap` |
 | Arithmetic latency, every type and operand | fixed | 12 cycles | `make test TESTS=arith` |
-| Formal proofs (FIFO, free list, egress credits, arbiter progress and pause, arbiter hold, step run and class progress) | pass | 5 proofs and 5 covers pass, 137 s in all | `make formal` |
+| Formal proofs at small sizes, one job per task (table below) | every task passes | 9 proofs and 9 covers pass, 5 unbounded, 2 by k-induction and 2 bounded, longest task 339 s, 6 min 43 s in all with 3 jobs on a machine at a load of 24 on 8 cores | `make -j3 formal` |
 | Covered orders left live when a mass-cancel or disconnect request finishes | none | none in any `top_mass_*` test, checked against the model at every fall of busy | `make test TESTS=top_mass_all_links` and the other `top_mass_*` tests |
 | Steps next to strategy transactions on one order, seed 1 | each case of the specification occurs | step then cancel 5, cancel then step 3, ending fill then step 4, step on a replace-pending order 46, step then replace 1 | `make test TESTS=top_mass_step_meets_strategy` |
 | Strategy transactions whose audit record was dropped on a full ring, at line rate | placed in their sequencing cycle | every written strategy record sequenced in the earliest cycle the arbitration allows, so dropped ones are placed by the same rule | `make test TESTS=top_ring_full_traffic` |
@@ -179,6 +182,28 @@ assertions on, from random initial state, on fixed seeds.
 | Counters against the testbench's own counts | equal | every counter equal at the end of every top-level test | `make test` (every `top_*` test) |
 | Mutants killed | 35 drawn, at most 2 waived | see `dv/mutants/mutants.tsv` | `make mutants` |
 | RTL coverage on 12 top-level runs | none set | 94.8% line, 93.3% toggle, lowest bank (67.3% toggle) and csr (84.3% line) | `make coverage`, run before the egress and arithmetic rework |
+
+The formal proofs run at the sizes given in the table. Each time is that of
+the proof task in the run above.
+
+| Proof | Size | Property | Kind | Time |
+|---|---|---|---|---|
+| `fifo` | 4 x 3 bits | a watched word leaves in order, counts and flags match | unbounded, abc pdr | 20 s |
+| `order_free` | 12 slots | a slot is never handed out while allocated, and an empty head refills within its wait | k-induction, depth 2 | 156 s |
+| `egress_credit` | gate size | credits, takes and the cancel reserve match a model of the queues | unbounded, abc pdr | 146 s |
+| `arbiter/prove` | runs 3 and 2 | grant shape, hold, pause and strategy progress | unbounded, abc pdr | 93 s |
+| `arbiter/prove_steps` | runs 3 and 2 | step run bound and class progress | unbounded, abc pdr | 14 s |
+| `egress_queue` | 4 ports of 4 records, with their streams | a record pushed for a port leaves that port once and in order, whatever the other ports do | unbounded, abc pdr | 339 s |
+| `audit` | 4-record buffer | a sequenced transaction has its drop counted or its record pushed in stage 22 with its own sequence number, never into a full buffer, and sequencer credits are conserved | k-induction, depth 3 | 11 s |
+| `audit_writer` | 32-record buffer | a buffered record leaves on W once, after every record buffered before it | bounded, depth 12 | 32 s |
+| `mass_cancel` | gate size | a host request for one session, with at most one order in its list, every venue with credit and each step granted within 2 cycles, ends within 34 cycles | bounded, depth 38 | 92 s |
+
+The unit holds still from reset until the one request of the `mass_cancel`
+check, so depth 38 covers a request at any time. A bound of 32 cycles fails.
+The `audit` and `audit_writer` checks together cover a transaction from its
+claim to the ring. The same properties are asserted in the bound checkers of
+the audit, egress queue and mass-cancel units, so they also run in the unit
+and top-level tests.
 
 Synthesis before placement (ASAP7, 2,604 ps clock, WC corner, 30% input and
 output delays, ideal clock, no wires). `make synth-units` synthesizes each
@@ -300,7 +325,24 @@ per RAM is in `doc/architecture.rst`.
   else running it took 7 minutes 51 seconds, 2 minutes of it in Verilator's
   conversion (8.9 GB) and most of the rest in the one large test function,
   which is compiled at `-O0`. Splitting the test process of the top-level
-  testbench into several functions was proposed and not tried.
+  testbench into several functions was proposed and not tried. That run
+  was made before the formal tasks joined `make ci`, and ci has not been
+  timed with them.
+- No proof covers the client-ID index (no two live entries holding one
+  session and client order ID). `wptr_order_index` takes its sizes from the
+  order package, so a proof needs its full 2 x 16,384 x 8 entries or an
+  abstraction of its RAMs, and the property also rests on the young-order
+  matches of `wptr_order`. It was not written.
+- The audit writer compares the buffered records with a burst limit of up
+  to 32 records cut to the width of the buffer count, so with a buffer of
+  fewer than 32 records it plans bursts that the buffer does not hold. The
+  gate uses 64 records. Its proof therefore runs at 32 records, where abc
+  pdr did not finish in 25 minutes, so it is a bounded check to depth 12
+  only.
+- The mass-cancel bound is proved for one scenario only (one host request
+  for one session, at most one order in the list, steps granted within 2
+  cycles). Longer lists, all-session requests and disconnects have no bound
+  proved, and abc pdr did not finish on the scenario in 600 s.
 - Coverage was measured before the egress and arithmetic rework and was not
   run again.
 - Hold slack before clock-tree synthesis is -10 ps on input ports wired
