@@ -337,7 +337,7 @@ per RAM is in `doc/architecture.rst`.
   to 32 records cut to the width of the buffer count, so with a buffer of
   fewer than 32 records it plans bursts that the buffer does not hold. The
   gate uses 64 records. Its proof therefore runs at 32 records, where abc
-  pdr did not finish in 25 minutes, so it is a bounded check to depth 12
+  pdr did not finish in 30 minutes, so it is a bounded check to depth 12
   only.
 - The mass-cancel bound is proved for one scenario only (one host request
   for one session, at most one order in the list, steps granted within 2
