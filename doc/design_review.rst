@@ -3,12 +3,19 @@ Design review
 
 The plan was reviewed before design work by reviewers who had no part in it,
 working concrete cases through it. A second reading of the plan added cases
-R14 to R19. Rows R20 onward come from a review of the mass-cancel design,
+R14 to R19. Rows R20 to R31 come from a review of the mass-cancel design,
 which worked cases through its specification. Each row gives the failing
 case, its severity, the fix now in the specification or the reason for none,
 and the test or run that covers it.
-Where the test does not exist yet, the row says so, and the case is in the
-top-level test plan (``dv/top/test_plan.rst``).
+Where the test does not exist yet, the row says so. For rows up to R31 the
+case is in the top-level test plan (``dv/top/test_plan.rst``).
+
+Rows R32 onward come from a review of the moved RAM reads and forwarding of
+the order, position, session-list and rate units. We worked every distance
+that the architecture tells apart, counting the input register of each
+wrapper, and found no fault. Each of these rows therefore gives the cases
+worked for one unit and the test that covers them, and a note where the text
+needs a correction that does not change the design.
 
 .. list-table::
    :header-rows: 1
@@ -295,3 +302,81 @@ top-level test plan (``dv/top/test_plan.rst``).
        property when busy falls.
      - ``mass_cancel`` unit test (steps taken from the unit's outputs);
        every top-level ``mass_*`` test
+   * - R32
+     - Order unit, no fault found. Cases worked: two reports on one slot at
+       distances 1 to 19 (forwarded at E) and 20 (RAM). A cancel, replace or
+       step ahead of a report, cancel or replace of its order at distance 1
+       (two outcomes), 2 to 18 (D-1 history), 19 (history line at E, where
+       the write and the storage read at stage 3 fall in one cycle) and 20.
+       A fill that ends an order 1 to 20 cycles behind its accepted replace.
+       A report naming a slot 19 to 24 cycles after its new order. Index
+       inserts and removes in one bucket at distances 1 to 5 against the
+       update read at stage 18, where distance 4 meets the read in one cycle.
+     - none
+     - None needed in the design. The paragraph on order reads calls stage 6
+       E, while the pipeline table and the ``_s7`` signals put E at stage 7.
+       The distances do not depend on it, but the text should give one stage
+       for E. The history-line rule names cancels and replaces, and we read
+       it as covering steps, which are decided like cancels. The text could
+       say so.
+     - ``order`` test. Its random phase checks every vote and report delta
+       against the model and prints the number of same-order transactions
+       at each distance from 1 to 31, but it fails on no distance without
+       hits and does not count same-bucket index operations. No test yet
+       holds a floor. The test needed fails when distance 19 or 20 on one
+       order, or distance 4 or 5 on one index bucket, has fewer than 100
+       hits, as the ``rate`` test does for its distances.
+   * - R33
+     - Position store, no fault found. Cases worked: one key, one valid word
+       and one account, group or firm met by two transactions at distance 1
+       (merged at 21, two outcomes at D-1), 2 to 4 (stage 22, merged at 20,
+       19 and 18), 5 to 8 (hold registers, merged at 18, where distance 8
+       meets the read at stage 15 in one cycle) and 9 (RAM). An insert of a
+       second key into a way that the first key freed within 8 cycles. A
+       release that frees an entry, followed by an insert of the same key. A
+       replace of a young base at distances 3 and 24.
+     - none
+     - None needed in the design. The text should say that the key match at
+       stage 18 uses the valid words as read from the RAM, before the
+       merges. A way freed by key K and refilled with another key within 8
+       cycles still holds K in the RAM, so a match against the merged valid
+       word would find K there.
+     - ``position`` test (same_key_back_to_back,
+       inserts_one_bucket_back_to_back, replace_young_and_index_base at
+       distances 3 and 24, random phase with resets). The random phase
+       repeats the last key in 12% of transactions and fails below 10%, but
+       does not count distances 2 to 9. No test yet holds a floor there. The
+       test needed counts same-key and same-account pairs at every distance
+       from 1 to 9 and fails on a distance with fewer than 100.
+   * - R34
+     - Session lists, no fault found. Cases worked: insert then remove of one
+       order, removes of two neighbours, and a remove of the head right after
+       its insert, at distances 1 to 3 (write history), 4 (write presented in
+       the cycle before the read) and 5. Heads and counts from distance 1. A
+       walker read beside an insert (sees nothing of it) and beside a remove
+       (refused). The visit or its next order removed 1 to 4 cycles before or
+       1 to 3 cycles after the walker read. A new order decided at D in
+       *c* + 1 after a disconnect in *c*, whose insert reaches the head
+       registers at the end of *c* + 5, before the boundary load in *c* + 6.
+     - none
+     - None needed.
+     - ``order_links`` test (each directed case at distances 1 to 5, walker
+       on a removed order, read result and read ready checked every cycle,
+       resets in traffic); ``mass_cancel`` test (slots freed and reused
+       during a walk, reset in the middle of a walk). Both build the RAMs
+       flat. The ``ram`` test covers the bypass on macros with the input
+       register.
+   * - R35
+     - Account rate state, no fault found. Cases worked: two accepted orders
+       or replaces of one account at distance 1 (pair logic), 2 (stage 20), 3
+       (stage 19, commit in the same cycle), 4 to 6 (write buffer, where
+       distance 6 meets the read at stage 16 in one cycle), 7 (RAM through
+       the bypass) and 8. Session TATs at distances 3 and 4. Steps and cancels
+       next to a session's orders, which take no token. A reset in traffic
+       followed by the init sweep.
+     - none
+     - None needed.
+     - ``rate`` test, which builds the RAM from macros, checks both
+       hypotheses of every vote against the serial model, fails if any
+       distance from 1 to 7 has fewer than 100 same-bucket tokens, and resets
+       twice in random traffic.
