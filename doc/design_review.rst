@@ -325,7 +325,8 @@ needs a correction that does not change the design.
        hits and does not count same-bucket index operations. No test yet
        holds a floor. The test needed fails when distance 19 or 20 on one
        order, or distance 4 or 5 on one index bucket, has fewer than 100
-       hits, as the ``rate`` test does for its distances.
+       hits, as the ``rate`` test does for its distances. The test builds the
+       RAMs flat, and the ``ram`` test covers the wrapper on macros.
    * - R33
      - Position store, no fault found. Cases worked: one key, one valid word
        and one account, group or firm met by two transactions at distance 1
@@ -347,7 +348,9 @@ needs a correction that does not change the design.
        repeats the last key in 12% of transactions and fails below 10%, but
        does not count distances 2 to 9. No test yet holds a floor there. The
        test needed counts same-key and same-account pairs at every distance
-       from 1 to 9 and fails on a distance with fewer than 100.
+       from 1 to 9 and fails on a distance with fewer than 100. The test
+       builds the RAMs flat, and the ``ram`` test covers the wrapper on
+       macros.
    * - R34
      - Session lists, no fault found. Cases worked: insert then remove of one
        order, removes of two neighbours, and a remove of the head right after
