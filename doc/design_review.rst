@@ -324,8 +324,10 @@ needs a correction that does not change the design.
        at each distance from 1 to 31, but it fails on no distance without
        hits and does not count same-bucket index operations. No test yet
        holds a floor. The test needed fails when distance 19 or 20 on one
-       order, or distance 4 or 5 on one index bucket, has fewer than 100
-       hits, as the ``rate`` test does for its distances. The test builds the
+       order, or distance 4 or 5 on one index bucket, has no hit, as the
+       ``rate`` test does for its distances. Seeds 1 to 3 of
+       ``make test TESTS=order`` gave 25 to 43 reports and 20 to 33 cancels
+       or replaces at each of the distances 19 and 20. The test builds the
        RAMs flat, and the ``ram`` test covers the wrapper on macros.
    * - R33
      - Position store, no fault found. Cases worked: one key, one valid word
@@ -348,7 +350,7 @@ needs a correction that does not change the design.
        repeats the last key in 12% of transactions and fails below 10%, but
        does not count distances 2 to 9. No test yet holds a floor there. The
        test needed counts same-key and same-account pairs at every distance
-       from 1 to 9 and fails on a distance with fewer than 100. The test
+       from 1 to 9 and fails on a distance without a hit. The test
        builds the RAMs flat, and the ``ram`` test covers the wrapper on
        macros.
    * - R34
