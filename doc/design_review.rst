@@ -13,9 +13,11 @@ case is in the top-level test plan (``dv/top/test_plan.rst``).
 Rows R32 onward come from a review of the moved RAM reads and forwarding of
 the order, position, session-list and rate units. We worked every distance
 that the architecture tells apart, counting the input register of each
-wrapper, and found no fault. Each of these rows therefore gives the cases
-worked for one unit and the test that covers them, and a note where the text
-needs a correction that does not change the design.
+wrapper, and found no fault. Each of these rows gives the cases worked for
+one unit and the test that covers them, with a note where the text needs a
+correction that does not change the design. The moves add no stage and no
+stall, so the latency stays at 26 cycles from the last ingress beat to the
+first egress beat.
 
 .. list-table::
    :header-rows: 1
