@@ -9,9 +9,9 @@ module wptr_ram_tb;
 
   always #5 clk = !clk;
 
-  // Each harness below covers the branch named above it. Between them they
-  // take both wrappers through INPUT_REGISTER off and on and READ_LATENCY 1
-  // and 2, every macro shape and the flop branch. Maps of 1r1w are 0 flops,
+  // Each harness covers the branch named above it. Between them they take
+  // both wrappers through INPUT_REGISTER off and on and READ_LATENCY 1 and 2,
+  // every macro shape and the flop branch. Maps of 1r1w are 0 flops,
   // 1 fakeregfile_128x64, 2 fakeregfile_64x64 and 3 fakeregfile_32x46, and
   // maps of 1rw are 0 flops, 1 fakeram7_2048x39, 2 fakeram7_256x256 and
   // 3 fakeram7_128x64.
@@ -102,8 +102,8 @@ module wptr_ram_tb;
       .done(done[5])
   );
 
-  // 64 rows in four access and data groups, spare select sources,
-  // compared with a flop twin
+  // 64 rows in two row groups and in four access and data groups, spare
+  // select sources, compared with a flop twin
   wptr_ram_1r1w_harness #(
       .DEPTH(8192),
       .WIDTH(1),
@@ -163,7 +163,7 @@ module wptr_ram_tb;
       .done(done[9])
   );
 
-  // 512 rows in 32 access groups, the deepest row select
+  // 512 rows in 16 row groups and 32 access groups, the deepest row select
   wptr_ram_1r1w_harness #(
       .DEPTH(65536),
       .WIDTH(16),
