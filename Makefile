@@ -27,8 +27,11 @@ CCACHE := $(shell command -v ccache 2>/dev/null)
 export CCACHE_DIR ?= $(abspath $(BUILD)/ccache)
 VERILATOR_TEST_FLAGS += $(if $(CCACHE),-MAKEFLAGS OBJCACHE=ccache)
 
-# make coverage sets COVERAGE=1 and every run writes its own coverage file.
-VERILATOR_TEST_FLAGS += $(if $(COVERAGE),--coverage-line --coverage-toggle scripts/coverage.vlt)
+# Every test build carries line and cover-property coverage, and every run
+# writes its own coverage file next to its result. COVERAGE= builds without.
+COVERAGE ?= 1
+COVERAGE_FLAGS ?= --coverage-line --coverage-user scripts/coverage.vlt
+VERILATOR_TEST_FLAGS += $(if $(COVERAGE),$(COVERAGE_FLAGS))
 coverage_file = $(if $(COVERAGE),+verilator+coverage+file+$(BUILD)/test/$(1)/seed_$(2).dat)
 
 # LINT AND ELAB TOPS
@@ -215,12 +218,14 @@ CI_FIRST := $(call ci_targets,$(BUILD)/test/top/build.status \
   $(patsubst %,$(BUILD)/test/%/seed_%,$(LONG_TESTS)))
 
 ci: $(CI_FIRST) $(filter $(BUILD)/test/top_%,$(TEST_RESULTS)) $(BUILD_STATUSES) $(MUTANT_RESULTS) \
-  $(TEST_RESULTS) $(LINT_RESULTS) $(ELAB_RESULTS)
+  $(TEST_RESULTS) $(LINT_RESULTS) $(ELAB_RESULTS) $(COVERAGE_RESULT)
 	@status=0; \
 	echo "LINT"; scripts/test_summary $(LINT_RESULTS) || status=1; \
 	echo "TEST"; scripts/test_summary $(TEST_RESULTS) || status=1; \
 	echo "ELAB"; scripts/test_summary $(ELAB_RESULTS) || status=1; \
 	echo "MUTANTS"; scripts/test_summary $(MUTANT_RESULTS) || status=1; \
+	echo "COVERAGE"; grep -h '^FAIL\|^known low' $(COVERAGE_BUILD)/report.txt 2>/dev/null; \
+	scripts/test_summary $(COVERAGE_RESULT) || status=1; \
 	exit $$status
 
 test: $(TEST_RESULTS)
@@ -252,17 +257,33 @@ clean:
 FORCE:
 
 # COVERAGE
-# Line and toggle coverage of the top testbench on a few top tests, in a
-# build of its own. Not part of ci.
-COVERAGE_BUILD := build/coverage
-COVERAGE_TESTS ?= top_random top_smoke top_kill_pipeline top_audit_ring top_reset_traffic \
-  top_rate_extremes top_commit_between top_event_edges top_query_exposure
+# The coverage stage merges the coverage file of every test run in TESTS and
+# checks the line and branch figures of each RTL unit and the cover points of
+# dv/top/wptr_tb_cover.sv against the exclusions and the known-low list.
+COVERAGE_BUILD := $(BUILD)/coverage
+COVERAGE_EXCLUSIONS := dv/coverage/exclusions
+COVERAGE_KNOWN_LOW := dv/coverage/known_low
+COVERAGE_RESULT := $(COVERAGE_BUILD)/coverage.result
+COVERAGE_DATS = $(TEST_RESULTS:.result=.dat)
 
-coverage:
-	@$(MAKE) --no-print-directory test BUILD=$(COVERAGE_BUILD) COVERAGE=1 \
-	  TESTS="$(COVERAGE_TESTS)" || true
-	@$(VERILATOR_COVERAGE) --write $(COVERAGE_BUILD)/coverage.dat $(COVERAGE_BUILD)/test/top_*/seed_*.dat
-	@$(PYTHON) scripts/coverage_summary $(COVERAGE_BUILD)/coverage.dat
+$(BUILD_STATUSES): scripts/coverage.vlt
+
+$(COVERAGE_RESULT): $(TEST_RESULTS) FORCE
+	@mkdir -p $(COVERAGE_BUILD)
+	@rm -f $(COVERAGE_BUILD)/report.txt
+	@if [[ -z "$(COVERAGE)" ]]; then \
+	  echo "fail coverage: the tests were built without coverage (COVERAGE is empty)" >$@; \
+	elif VERILATOR_COVERAGE=$(VERILATOR_COVERAGE) $(PYTHON) scripts/coverage_summary $(COVERAGE_BUILD)/coverage.dat $(COVERAGE_EXCLUSIONS) \
+	    $(COVERAGE_KNOWN_LOW) $(COVERAGE_BUILD)/report.txt $(COVERAGE_DATS) >/dev/null 2>&1; then \
+	  echo "pass $$(tail -n 1 $(COVERAGE_BUILD)/report.txt), see $(COVERAGE_BUILD)/report.txt" >$@; \
+	else \
+	  echo "fail $$(tail -n 1 $(COVERAGE_BUILD)/report.txt 2>/dev/null || echo coverage check did not finish)," \
+	    "see $(COVERAGE_BUILD)/report.txt" >$@; \
+	fi
+
+coverage: $(COVERAGE_RESULT)
+	@cat $(COVERAGE_BUILD)/report.txt 2>/dev/null || true
+	@scripts/test_summary $(COVERAGE_RESULT)
 
 # SYNTHESIS AND PLACE AND ROUTE
 # Neither is part of ci. One block per run, for example make synth TOP=wptr_arith.
