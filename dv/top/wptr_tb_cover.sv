@@ -30,11 +30,11 @@ module wptr_tb_cover
     input logic [STRATEGY_PORTS-1:0] strategy_link_up,
 
     // mass cancel
-    input logic                                 mass_cancel_request,
-    input wptr_csr_pkg::mass_cancel_command_t   mass_cancel_command,
-    input logic                                 mass_cancel_ready,
-    input logic                                 mass_cancel_busy,
-    input logic [2*STRATEGY_PORTS-1:0]          mass_cancel_retry,
+    input logic                                                      mass_cancel_request,
+    input wptr_csr_pkg::mass_cancel_command_t                        mass_cancel_command,
+    input logic                                                      mass_cancel_ready,
+    input logic                                                      mass_cancel_busy,
+    input logic                               [2*STRATEGY_PORTS-1:0] mass_cancel_retry,
 
     // audit ring
     input logic [31:0] ring_dropped,
@@ -84,24 +84,24 @@ module wptr_tb_cover
   } distance_e;
 
   typedef struct packed {
-    logic          valid;
-    logic [31:0]   cycle;
-    class_e        kind;
-    logic          names_order;
-    slot_t         slot;
-    generation_t   generation;
-    logic          strategy;
-    session_t      session;
-    client_id_t    client_order_id;
-    logic          order_check;  // new order or replace
-    logic          has_header;
-    account_t      account;
-    instrument_t   instrument;
-    logic          sends_venue;
-    venue_t        venue;
-    logic          new_order;
-    index_bucket_t index_bucket0;
-    index_bucket_t index_bucket1;
+    logic             valid;
+    logic [31:0]      cycle;
+    class_e           kind;
+    logic             names_order;
+    slot_t            slot;
+    generation_t      generation;
+    logic             strategy;
+    session_t         session;
+    client_id_t       client_order_id;
+    logic             order_check;       // new order or replace
+    logic             has_header;
+    account_t         account;
+    instrument_t      instrument;
+    logic             sends_venue;
+    venue_t           venue;
+    logic             new_order;
+    index_bucket_t    index_bucket0;
+    index_bucket_t    index_bucket1;
     position_bucket_t position_bucket0;
     position_bucket_t position_bucket1;
   } entry_t;
@@ -157,8 +157,7 @@ module wptr_tb_cover
     // A rejected new order, an unknown order and a discarded report name no order.
     case (current.kind)
       CLASS_NEW: current.names_order = decided_s22.accept;
-      CLASS_CANCEL, CLASS_REPLACE:
-      current.names_order = outcome != REASON_UNKNOWN_ORDER;
+      CLASS_CANCEL, CLASS_REPLACE: current.names_order = outcome != REASON_UNKNOWN_ORDER;
       CLASS_FILL, CLASS_REPORT:
       current.names_order = outcome != OUTCOME_STALE_HANDLE && outcome != OUTCOME_EPOCH_MISMATCH;
       CLASS_STEP: current.names_order = 1'b1;
@@ -265,20 +264,27 @@ module wptr_tb_cover
   distance_e position_bucket_distance;
   distance_e index_bucket_distance;
 
-  assign order_distance =
-      order_match.valid ? distance_of(current.cycle, order_match.cycle) : DISTANCE_NONE;
-  assign key_distance =
-      key_match.valid ? distance_of(current.cycle, key_match.cycle) : DISTANCE_NONE;
-  assign account_distance =
-      account_match.valid ? distance_of(current.cycle, account_match.cycle) : DISTANCE_NONE;
-  assign position_distance =
-      position_match.valid ? distance_of(current.cycle, position_match.cycle) : DISTANCE_NONE;
-  assign venue_distance =
-      venue_match.valid ? distance_of(current.cycle, venue_match.cycle) : DISTANCE_NONE;
-  assign position_bucket_distance = position_bucket_match.valid ?
-      distance_of(current.cycle, position_bucket_match.cycle) : DISTANCE_NONE;
-  assign index_bucket_distance = index_bucket_match.valid ?
-      distance_of(current.cycle, index_bucket_match.cycle) : DISTANCE_NONE;
+  assign order_distance = order_match.valid ? distance_of(
+      current.cycle, order_match.cycle
+  ) : DISTANCE_NONE;
+  assign key_distance = key_match.valid ? distance_of(
+      current.cycle, key_match.cycle
+  ) : DISTANCE_NONE;
+  assign account_distance = account_match.valid ? distance_of(
+      current.cycle, account_match.cycle
+  ) : DISTANCE_NONE;
+  assign position_distance = position_match.valid ? distance_of(
+      current.cycle, position_match.cycle
+  ) : DISTANCE_NONE;
+  assign venue_distance = venue_match.valid ? distance_of(
+      current.cycle, venue_match.cycle
+  ) : DISTANCE_NONE;
+  assign position_bucket_distance = position_bucket_match.valid ? distance_of(
+      current.cycle, position_bucket_match.cycle
+  ) : DISTANCE_NONE;
+  assign index_bucket_distance = index_bucket_match.valid ? distance_of(
+      current.cycle, index_bucket_match.cycle
+  ) : DISTANCE_NONE;
 
   function automatic logic order_pair(input class_e earlier, input class_e later);
     return decided_valid && order_match.valid && order_match.kind == earlier
@@ -289,6 +295,30 @@ module wptr_tb_cover
     return decided_valid && order_match.valid
         && (order_match.kind == CLASS_FILL || order_match.kind == CLASS_REPORT)
         && (current.kind == CLASS_FILL || current.kind == CLASS_REPORT);
+  endfunction
+
+  function automatic logic pair_at(input class_e earlier, input class_e later,
+                                   input distance_e distance);
+    return order_pair(earlier, later) && order_distance == distance;
+  endfunction
+
+  function automatic logic next_cycle_pair(input class_e earlier, input class_e later,
+                                           input logic next_cycle);
+    return order_pair(earlier, later) && (order_distance == DISTANCE_1) == next_cycle;
+  endfunction
+
+  function automatic logic next_cycle_outcome(input class_e earlier, input class_e later,
+                                              input logic next_cycle, input logic [7:0] code);
+    return next_cycle_pair(earlier, later, next_cycle) && outcome == code;
+  endfunction
+
+  function automatic logic key_new_new_at(input distance_e distance);
+    return decided_valid && key_match.valid && key_match.kind == CLASS_NEW
+        && current.kind == CLASS_NEW && key_distance == distance;
+  endfunction
+
+  function automatic logic report_at(input distance_e distance);
+    return report_pair() && order_distance == distance;
   endfunction
 
   // ORDER STATE SEEN BY STEPS
@@ -474,8 +504,7 @@ module wptr_tb_cover
   `WPTR_OUTCOME(cover_new_tick, is_strategy, TYPE_NEW_ORDER, REASON_TICK)
   `WPTR_OUTCOME(cover_new_collar, is_strategy, TYPE_NEW_ORDER, REASON_COLLAR)
   `WPTR_OUTCOME(cover_new_stale_reference, is_strategy, TYPE_NEW_ORDER, REASON_STALE_REFERENCE)
-  `WPTR_OUTCOME(cover_new_notional_overflow, is_strategy, TYPE_NEW_ORDER,
-                REASON_NOTIONAL_OVERFLOW)
+  `WPTR_OUTCOME(cover_new_notional_overflow, is_strategy, TYPE_NEW_ORDER, REASON_NOTIONAL_OVERFLOW)
   `WPTR_OUTCOME(cover_new_order_notional_limit, is_strategy, TYPE_NEW_ORDER,
                 REASON_ORDER_NOTIONAL_LIMIT)
   `WPTR_OUTCOME(cover_new_rate_limit, is_strategy, TYPE_NEW_ORDER, REASON_RATE_LIMIT)
@@ -489,8 +518,7 @@ module wptr_tb_cover
   `WPTR_OUTCOME(cover_new_order_index_full, is_strategy, TYPE_NEW_ORDER, REASON_ORDER_INDEX_FULL)
   `WPTR_OUTCOME(cover_new_order_table_full, is_strategy, TYPE_NEW_ORDER, REASON_ORDER_TABLE_FULL)
   `WPTR_OUTCOME(cover_new_venue_busy, is_strategy, TYPE_NEW_ORDER, REASON_VENUE_BUSY)
-  `WPTR_OUTCOME(cover_new_audit_fail_closed, is_strategy, TYPE_NEW_ORDER,
-                REASON_AUDIT_FAIL_CLOSED)
+  `WPTR_OUTCOME(cover_new_audit_fail_closed, is_strategy, TYPE_NEW_ORDER, REASON_AUDIT_FAIL_CLOSED)
 
   // REPLACE OUTCOMES
   `WPTR_OUTCOME(cover_replace_accepted, is_strategy, TYPE_REPLACE, REASON_NONE)
@@ -518,8 +546,7 @@ module wptr_tb_cover
   `WPTR_OUTCOME(cover_replace_position_limit, is_strategy, TYPE_REPLACE, REASON_POSITION_LIMIT)
   `WPTR_OUTCOME(cover_replace_account_open_limit, is_strategy, TYPE_REPLACE,
                 REASON_ACCOUNT_OPEN_LIMIT)
-  `WPTR_OUTCOME(cover_replace_group_open_limit, is_strategy, TYPE_REPLACE,
-                REASON_GROUP_OPEN_LIMIT)
+  `WPTR_OUTCOME(cover_replace_group_open_limit, is_strategy, TYPE_REPLACE, REASON_GROUP_OPEN_LIMIT)
   `WPTR_OUTCOME(cover_replace_firm_open_limit, is_strategy, TYPE_REPLACE, REASON_FIRM_OPEN_LIMIT)
   `WPTR_OUTCOME(cover_replace_venue_busy, is_strategy, TYPE_REPLACE, REASON_VENUE_BUSY)
   `WPTR_OUTCOME(cover_replace_audit_fail_closed, is_strategy, TYPE_REPLACE,
@@ -541,8 +568,7 @@ module wptr_tb_cover
   `WPTR_OUTCOME(cover_replace_ack_stale_handle, is_report, TYPE_REPLACE_ACK, OUTCOME_STALE_HANDLE)
   `WPTR_OUTCOME(cover_replace_ack_epoch_mismatch, is_report, TYPE_REPLACE_ACK,
                 OUTCOME_EPOCH_MISMATCH)
-  `WPTR_OUTCOME(cover_replace_ack_echo_mismatch, is_report, TYPE_REPLACE_ACK,
-                OUTCOME_ECHO_MISMATCH)
+  `WPTR_OUTCOME(cover_replace_ack_echo_mismatch, is_report, TYPE_REPLACE_ACK, OUTCOME_ECHO_MISMATCH)
   `WPTR_OUTCOME(cover_replace_ack_unexpected, is_report, TYPE_REPLACE_ACK, OUTCOME_UNEXPECTED)
   `WPTR_OUTCOME(cover_replace_reject_applied, is_report, TYPE_REPLACE_REJECT, REASON_NONE)
   `WPTR_OUTCOME(cover_replace_reject_stale_handle, is_report, TYPE_REPLACE_REJECT,
@@ -551,8 +577,7 @@ module wptr_tb_cover
                 OUTCOME_EPOCH_MISMATCH)
   `WPTR_OUTCOME(cover_replace_reject_echo_mismatch, is_report, TYPE_REPLACE_REJECT,
                 OUTCOME_ECHO_MISMATCH)
-  `WPTR_OUTCOME(cover_replace_reject_unexpected, is_report, TYPE_REPLACE_REJECT,
-                OUTCOME_UNEXPECTED)
+  `WPTR_OUTCOME(cover_replace_reject_unexpected, is_report, TYPE_REPLACE_REJECT, OUTCOME_UNEXPECTED)
   `WPTR_OUTCOME(cover_fill_applied, is_report, TYPE_FILL, REASON_NONE)
   `WPTR_OUTCOME(cover_fill_stale_handle, is_report, TYPE_FILL, OUTCOME_STALE_HANDLE)
   `WPTR_OUTCOME(cover_fill_epoch_mismatch, is_report, TYPE_FILL, OUTCOME_EPOCH_MISMATCH)
@@ -579,101 +604,77 @@ module wptr_tb_cover
   `WPTR_OUTCOME(cover_step_accepted, is_step, TYPE_MASS_CANCEL, REASON_NONE)
   `WPTR_OUTCOME(cover_step_walk_skip, is_step, TYPE_MASS_CANCEL, OUTCOME_WALK_SKIP)
   `WPTR_OUTCOME(cover_query_taken, is_query, TYPE_EXPOSURE_QUERY, REASON_NONE)
-  `WPTR_COVER(cover_strategy_malformed, decided_valid && is_strategy && txn.malformed
-              && outcome == REASON_MALFORMED)
-  `WPTR_COVER(cover_report_malformed, decided_valid && is_report && txn.malformed
-              && outcome == REASON_MALFORMED)
+  `WPTR_COVER(cover_strategy_malformed,
+              decided_valid && is_strategy && txn.malformed && outcome == REASON_MALFORMED)
+  `WPTR_COVER(cover_report_malformed,
+              decided_valid && is_report && txn.malformed && outcome == REASON_MALFORMED)
 
   // ONE ORDER: FILL AND REPLACE
-  `WPTR_COVER(cover_order_fill_replace_1, order_pair(CLASS_FILL, CLASS_REPLACE)
-              && order_distance == DISTANCE_1)
-  `WPTR_COVER(cover_order_fill_replace_2, order_pair(CLASS_FILL, CLASS_REPLACE)
-              && order_distance == DISTANCE_2)
-  `WPTR_COVER(cover_order_fill_replace_3_to_6, order_pair(CLASS_FILL, CLASS_REPLACE)
-              && order_distance == DISTANCE_3_TO_6)
-  `WPTR_COVER(cover_order_fill_replace_7_to_23, order_pair(CLASS_FILL, CLASS_REPLACE)
-              && order_distance == DISTANCE_7_TO_23)
-  `WPTR_COVER(cover_order_fill_replace_24_up, order_pair(CLASS_FILL, CLASS_REPLACE)
-              && order_distance == DISTANCE_24_UP)
-  `WPTR_COVER(cover_order_replace_fill_1, order_pair(CLASS_REPLACE, CLASS_FILL)
-              && order_distance == DISTANCE_1)
-  `WPTR_COVER(cover_order_replace_fill_2, order_pair(CLASS_REPLACE, CLASS_FILL)
-              && order_distance == DISTANCE_2)
-  `WPTR_COVER(cover_order_replace_fill_3_to_6, order_pair(CLASS_REPLACE, CLASS_FILL)
-              && order_distance == DISTANCE_3_TO_6)
-  `WPTR_COVER(cover_order_replace_fill_7_to_23, order_pair(CLASS_REPLACE, CLASS_FILL)
-              && order_distance == DISTANCE_7_TO_23)
-  `WPTR_COVER(cover_order_replace_fill_24_up, order_pair(CLASS_REPLACE, CLASS_FILL)
-              && order_distance == DISTANCE_24_UP)
+  `WPTR_COVER(cover_order_fill_replace_1, pair_at(CLASS_FILL, CLASS_REPLACE, DISTANCE_1))
+  `WPTR_COVER(cover_order_fill_replace_2, pair_at(CLASS_FILL, CLASS_REPLACE, DISTANCE_2))
+  `WPTR_COVER(cover_order_fill_replace_3_to_6, pair_at(CLASS_FILL, CLASS_REPLACE, DISTANCE_3_TO_6))
+  `WPTR_COVER(cover_order_fill_replace_7_to_23, pair_at(CLASS_FILL, CLASS_REPLACE, DISTANCE_7_TO_23
+              ))
+  `WPTR_COVER(cover_order_fill_replace_24_up, pair_at(CLASS_FILL, CLASS_REPLACE, DISTANCE_24_UP))
+  `WPTR_COVER(cover_order_replace_fill_1, pair_at(CLASS_REPLACE, CLASS_FILL, DISTANCE_1))
+  `WPTR_COVER(cover_order_replace_fill_2, pair_at(CLASS_REPLACE, CLASS_FILL, DISTANCE_2))
+  `WPTR_COVER(cover_order_replace_fill_3_to_6, pair_at(CLASS_REPLACE, CLASS_FILL, DISTANCE_3_TO_6))
+  `WPTR_COVER(cover_order_replace_fill_7_to_23, pair_at(CLASS_REPLACE, CLASS_FILL, DISTANCE_7_TO_23
+              ))
+  `WPTR_COVER(cover_order_replace_fill_24_up, pair_at(CLASS_REPLACE, CLASS_FILL, DISTANCE_24_UP))
 
   // ONE ORDER: REPORTS AHEAD OF REPORTS
-  `WPTR_COVER(cover_order_report_report_1, report_pair() && order_distance == DISTANCE_1)
-  `WPTR_COVER(cover_order_report_report_2, report_pair() && order_distance == DISTANCE_2)
-  `WPTR_COVER(cover_order_report_report_3_to_6, report_pair()
-              && order_distance == DISTANCE_3_TO_6)
-  `WPTR_COVER(cover_order_report_report_7_to_23, report_pair()
-              && order_distance == DISTANCE_7_TO_23)
-  `WPTR_COVER(cover_order_report_report_24_up, report_pair() && order_distance == DISTANCE_24_UP)
+  `WPTR_COVER(cover_order_report_report_1, report_at(DISTANCE_1))
+  `WPTR_COVER(cover_order_report_report_2, report_at(DISTANCE_2))
+  `WPTR_COVER(cover_order_report_report_3_to_6, report_at(DISTANCE_3_TO_6))
+  `WPTR_COVER(cover_order_report_report_7_to_23, report_at(DISTANCE_7_TO_23))
+  `WPTR_COVER(cover_order_report_report_24_up, report_at(DISTANCE_24_UP))
 
   // ONE ORDER: YOUNG ORDERS AND PENDING STATES
   // Strategy records of one session are at least three cycles apart.
-  `WPTR_COVER(cover_order_new_cancel_3_to_6, order_pair(CLASS_NEW, CLASS_CANCEL)
-              && order_distance == DISTANCE_3_TO_6)
-  `WPTR_COVER(cover_order_new_cancel_7_to_23, order_pair(CLASS_NEW, CLASS_CANCEL)
-              && order_distance == DISTANCE_7_TO_23)
-  `WPTR_COVER(cover_order_new_cancel_24_up, order_pair(CLASS_NEW, CLASS_CANCEL)
-              && order_distance == DISTANCE_24_UP)
-  `WPTR_COVER(cover_order_new_replace_3_to_6, order_pair(CLASS_NEW, CLASS_REPLACE)
-              && order_distance == DISTANCE_3_TO_6)
-  `WPTR_COVER(cover_order_new_replace_7_to_23, order_pair(CLASS_NEW, CLASS_REPLACE)
-              && order_distance == DISTANCE_7_TO_23)
-  `WPTR_COVER(cover_order_new_replace_24_up, order_pair(CLASS_NEW, CLASS_REPLACE)
-              && order_distance == DISTANCE_24_UP)
-  `WPTR_COVER(cover_order_replace_replace_3_to_6, order_pair(CLASS_REPLACE, CLASS_REPLACE)
-              && order_distance == DISTANCE_3_TO_6)
-  `WPTR_COVER(cover_order_replace_replace_7_to_23, order_pair(CLASS_REPLACE, CLASS_REPLACE)
-              && order_distance == DISTANCE_7_TO_23)
-  `WPTR_COVER(cover_order_replace_replace_24_up, order_pair(CLASS_REPLACE, CLASS_REPLACE)
-              && order_distance == DISTANCE_24_UP)
-  `WPTR_COVER(cover_order_cancel_replace_3_to_6, order_pair(CLASS_CANCEL, CLASS_REPLACE)
-              && order_distance == DISTANCE_3_TO_6)
-  `WPTR_COVER(cover_order_cancel_replace_7_to_23, order_pair(CLASS_CANCEL, CLASS_REPLACE)
-              && order_distance == DISTANCE_7_TO_23)
-  `WPTR_COVER(cover_order_cancel_replace_24_up, order_pair(CLASS_CANCEL, CLASS_REPLACE)
-              && order_distance == DISTANCE_24_UP)
+  `WPTR_COVER(cover_order_new_cancel_3_to_6, pair_at(CLASS_NEW, CLASS_CANCEL, DISTANCE_3_TO_6))
+  `WPTR_COVER(cover_order_new_cancel_7_to_23, pair_at(CLASS_NEW, CLASS_CANCEL, DISTANCE_7_TO_23))
+  `WPTR_COVER(cover_order_new_cancel_24_up, pair_at(CLASS_NEW, CLASS_CANCEL, DISTANCE_24_UP))
+  `WPTR_COVER(cover_order_new_replace_3_to_6, pair_at(CLASS_NEW, CLASS_REPLACE, DISTANCE_3_TO_6))
+  `WPTR_COVER(cover_order_new_replace_7_to_23, pair_at(CLASS_NEW, CLASS_REPLACE, DISTANCE_7_TO_23))
+  `WPTR_COVER(cover_order_new_replace_24_up, pair_at(CLASS_NEW, CLASS_REPLACE, DISTANCE_24_UP))
+  `WPTR_COVER(cover_order_replace_replace_3_to_6, pair_at(CLASS_REPLACE, CLASS_REPLACE,
+                                                          DISTANCE_3_TO_6))
+  `WPTR_COVER(cover_order_replace_replace_7_to_23, pair_at(CLASS_REPLACE, CLASS_REPLACE,
+                                                           DISTANCE_7_TO_23))
+  `WPTR_COVER(cover_order_replace_replace_24_up, pair_at(CLASS_REPLACE, CLASS_REPLACE,
+                                                         DISTANCE_24_UP))
+  `WPTR_COVER(cover_order_cancel_replace_3_to_6, pair_at(CLASS_CANCEL, CLASS_REPLACE,
+                                                         DISTANCE_3_TO_6))
+  `WPTR_COVER(cover_order_cancel_replace_7_to_23, pair_at(CLASS_CANCEL, CLASS_REPLACE,
+                                                          DISTANCE_7_TO_23))
+  `WPTR_COVER(cover_order_cancel_replace_24_up, pair_at(CLASS_CANCEL, CLASS_REPLACE, DISTANCE_24_UP
+              ))
 
   // ONE KEY: DUPLICATE CLIENT ORDER ID
-  `WPTR_COVER(cover_key_new_new_3_to_6, decided_valid && key_match.valid
-              && key_match.kind == CLASS_NEW && current.kind == CLASS_NEW
-              && key_distance == DISTANCE_3_TO_6)
-  `WPTR_COVER(cover_key_new_new_7_to_23, decided_valid && key_match.valid
-              && key_match.kind == CLASS_NEW && current.kind == CLASS_NEW
-              && key_distance == DISTANCE_7_TO_23)
-  `WPTR_COVER(cover_key_new_new_24_up, decided_valid && key_match.valid
-              && key_match.kind == CLASS_NEW && current.kind == CLASS_NEW
-              && key_distance == DISTANCE_24_UP)
+  `WPTR_COVER(cover_key_new_new_3_to_6, key_new_new_at(DISTANCE_3_TO_6))
+  `WPTR_COVER(cover_key_new_new_7_to_23, key_new_new_at(DISTANCE_7_TO_23))
+  `WPTR_COVER(cover_key_new_new_24_up, key_new_new_at(DISTANCE_24_UP))
 
   // ONE ORDER: MASS-CANCEL STEPS
-  `WPTR_COVER(cover_step_then_cancel_1, order_pair(CLASS_STEP, CLASS_CANCEL)
-              && order_distance == DISTANCE_1 && outcome == REASON_CANCEL_PENDING)
-  `WPTR_COVER(cover_step_then_cancel_2_up, order_pair(CLASS_STEP, CLASS_CANCEL)
-              && order_distance != DISTANCE_1 && outcome == REASON_CANCEL_PENDING)
-  `WPTR_COVER(cover_cancel_then_step_1, order_pair(CLASS_CANCEL, CLASS_STEP)
-              && order_distance == DISTANCE_1 && outcome == OUTCOME_WALK_SKIP)
-  `WPTR_COVER(cover_cancel_then_step_2_up, order_pair(CLASS_CANCEL, CLASS_STEP)
-              && order_distance != DISTANCE_1 && outcome == OUTCOME_WALK_SKIP)
-  `WPTR_COVER(cover_fill_then_step_1, order_pair(CLASS_FILL, CLASS_STEP)
-              && order_distance == DISTANCE_1 && outcome == OUTCOME_WALK_SKIP)
-  `WPTR_COVER(cover_fill_then_step_2_up, order_pair(CLASS_FILL, CLASS_STEP)
-              && order_distance != DISTANCE_1 && outcome == OUTCOME_WALK_SKIP)
-  `WPTR_COVER(cover_step_then_fill_1, order_pair(CLASS_STEP, CLASS_FILL)
-              && order_distance == DISTANCE_1)
-  `WPTR_COVER(cover_step_then_fill_2_up, order_pair(CLASS_STEP, CLASS_FILL)
-              && order_distance != DISTANCE_1)
-  `WPTR_COVER(cover_step_then_replace_1, order_pair(CLASS_STEP, CLASS_REPLACE)
-              && order_distance == DISTANCE_1 && outcome == REASON_CANCEL_PENDING)
-  `WPTR_COVER(cover_step_then_replace_2_up, order_pair(CLASS_STEP, CLASS_REPLACE)
-              && order_distance != DISTANCE_1 && outcome == REASON_CANCEL_PENDING)
+  `WPTR_COVER(cover_step_then_cancel_1, next_cycle_outcome(CLASS_STEP, CLASS_CANCEL, 1'b1,
+                                                           REASON_CANCEL_PENDING))
+  `WPTR_COVER(cover_step_then_cancel_2_up, next_cycle_outcome(CLASS_STEP, CLASS_CANCEL, 1'b0,
+                                                              REASON_CANCEL_PENDING))
+  `WPTR_COVER(cover_cancel_then_step_1, next_cycle_outcome(CLASS_CANCEL, CLASS_STEP, 1'b1,
+                                                           OUTCOME_WALK_SKIP))
+  `WPTR_COVER(cover_cancel_then_step_2_up, next_cycle_outcome(CLASS_CANCEL, CLASS_STEP, 1'b0,
+                                                              OUTCOME_WALK_SKIP))
+  `WPTR_COVER(cover_fill_then_step_1, next_cycle_outcome(CLASS_FILL, CLASS_STEP, 1'b1,
+                                                         OUTCOME_WALK_SKIP))
+  `WPTR_COVER(cover_fill_then_step_2_up, next_cycle_outcome(CLASS_FILL, CLASS_STEP, 1'b0,
+                                                            OUTCOME_WALK_SKIP))
+  `WPTR_COVER(cover_step_then_fill_1, next_cycle_pair(CLASS_STEP, CLASS_FILL, 1'b1))
+  `WPTR_COVER(cover_step_then_fill_2_up, next_cycle_pair(CLASS_STEP, CLASS_FILL, 1'b0))
+  `WPTR_COVER(cover_step_then_replace_1, next_cycle_outcome(CLASS_STEP, CLASS_REPLACE, 1'b1,
+                                                            REASON_CANCEL_PENDING))
+  `WPTR_COVER(cover_step_then_replace_2_up, next_cycle_outcome(CLASS_STEP, CLASS_REPLACE, 1'b0,
+                                                               REASON_CANCEL_PENDING))
   `WPTR_COVER(cover_step_on_replace_pending, step_on_replace_pending)
   `WPTR_COVER(cover_cancel_reject_after_step, cancel_reject_after_step)
   `WPTR_COVER(cover_cancel_reject_after_step_link_down, cancel_reject_after_step_link_down)
@@ -706,34 +707,34 @@ module wptr_tb_cover
   `WPTR_COVER(cover_venue_24_up, decided_valid && venue_distance == DISTANCE_24_UP)
   `WPTR_COVER(cover_position_bucket_1, decided_valid && position_bucket_distance == DISTANCE_1)
   `WPTR_COVER(cover_position_bucket_2, decided_valid && position_bucket_distance == DISTANCE_2)
-  `WPTR_COVER(cover_position_bucket_3_to_6, decided_valid
-              && position_bucket_distance == DISTANCE_3_TO_6)
-  `WPTR_COVER(cover_position_bucket_7_to_23, decided_valid
-              && position_bucket_distance == DISTANCE_7_TO_23)
-  `WPTR_COVER(cover_position_bucket_24_up, decided_valid
-              && position_bucket_distance == DISTANCE_24_UP)
+  `WPTR_COVER(cover_position_bucket_3_to_6,
+              decided_valid && position_bucket_distance == DISTANCE_3_TO_6)
+  `WPTR_COVER(cover_position_bucket_7_to_23,
+              decided_valid && position_bucket_distance == DISTANCE_7_TO_23)
+  `WPTR_COVER(cover_position_bucket_24_up,
+              decided_valid && position_bucket_distance == DISTANCE_24_UP)
   `WPTR_COVER(cover_index_bucket_1, decided_valid && index_bucket_distance == DISTANCE_1)
   `WPTR_COVER(cover_index_bucket_2, decided_valid && index_bucket_distance == DISTANCE_2)
-  `WPTR_COVER(cover_index_bucket_3_to_6, decided_valid
-              && index_bucket_distance == DISTANCE_3_TO_6)
-  `WPTR_COVER(cover_index_bucket_7_to_23, decided_valid
-              && index_bucket_distance == DISTANCE_7_TO_23)
+  `WPTR_COVER(cover_index_bucket_3_to_6, decided_valid && index_bucket_distance == DISTANCE_3_TO_6)
+  `WPTR_COVER(cover_index_bucket_7_to_23,
+              decided_valid && index_bucket_distance == DISTANCE_7_TO_23)
   `WPTR_COVER(cover_index_bucket_24_up, decided_valid && index_bucket_distance == DISTANCE_24_UP)
 
   // FULL BUCKETS
-  `WPTR_COVER(cover_index_table0_full_placed1, index_key_write_s22 && index_table_s22
-              && index_full_s22[0])
-  `WPTR_COVER(cover_index_table1_full_placed0, index_key_write_s22 && !index_table_s22
-              && index_full_s22[1])
-  `WPTR_COVER(cover_position_table0_full_placed1, position_commits_s22
-              && position_full_created_s22[0])
-  `WPTR_COVER(cover_position_table1_full_placed0, position_commits_s22
-              && position_full_created_s22[1])
+  `WPTR_COVER(cover_index_table0_full_placed1,
+              index_key_write_s22 && index_table_s22 && index_full_s22[0])
+  `WPTR_COVER(cover_index_table1_full_placed0,
+              index_key_write_s22 && !index_table_s22 && index_full_s22[1])
+  `WPTR_COVER(cover_position_table0_full_placed1,
+              position_commits_s22 && position_full_created_s22[0])
+  `WPTR_COVER(cover_position_table1_full_placed0,
+              position_commits_s22 && position_full_created_s22[1])
 
   // AUDIT RING
   `WPTR_COVER(cover_ring_drop, sync_rst_n && ring_dropped != ring_dropped_q)
-  `WPTR_COVER(cover_ring_fail_closed_without_drop, sync_rst_n && ring_fail_closed
-              && !ring_fail_closed_q && ring_dropped == ring_dropped_q)
+  `WPTR_COVER(
+      cover_ring_fail_closed_without_drop,
+      sync_rst_n && ring_fail_closed && !ring_fail_closed_q && ring_dropped == ring_dropped_q)
   `WPTR_COVER(cover_ring_consumer_write_while_closed, ring_consumer_write && ring_fail_closed)
   `WPTR_COVER(cover_ring_clear_while_closed, ring_fail_closed_clear && ring_fail_closed)
   `WPTR_COVER(cover_ring_reopen_write, ring_reopened && ring_producer != ring_producer_q)

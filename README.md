@@ -45,8 +45,9 @@ finding is `doc/design_review.rst`. Software sees the block through
 The test command is `make ci`, which runs every check of `make lint`,
 `make test`, `make elab` and `make mutants` in one job pool, so `make ci -j N`
 keeps N jobs busy whatever their stage. Every lint top, elab top, test build,
-test run and mutant row is one job, and ci prints one summary per stage at the
-end and fails if any stage failed. `.ci/run` checks the tools, installs
+test run and mutant row is one job. Once every test has run, the coverage
+check of `make coverage` merges their coverage files. ci prints one summary
+per stage at the end and fails if any stage failed. `.ci/run` checks the tools, installs
 ccache from Debian if it is missing and calls
 `make ci -j $(nproc) --output-sync=target VERILATOR_JOBS=2`. The tools are
 Verilator 5.052, slang and Yosys with `read_slang`.
@@ -76,12 +77,21 @@ Verilator 5.052, slang and Yosys with `read_slang`.
   waiver.
 - `make formal` runs the SymbiYosys proofs in `dv/formal` (not part of
   `make ci`, because it takes several minutes).
-- `make coverage` builds the top testbench with line and toggle coverage in
-  `build/coverage`, runs `top_random` on seeds 1 to 3 and eight directed
-  top tests (`COVERAGE_TESTS`), merges the results into
-  `build/coverage/coverage.dat` and prints line and toggle coverage per RTL
-  unit. The testbench, the checkers and the memory models are not counted.
-  It is not part of `make ci`.
+- `make coverage` merges the coverage files that every test run writes
+  (`make ci` builds every test with `--coverage-line --coverage-user`) and
+  checks 90% of lines and 90% of branches for each RTL folder and for the
+  whole gate, from the unit and top-level tests together, and every cover
+  point of `dv/top/wptr_tb_cover.sv`. It is the COVERAGE stage of
+  `make ci`, and its report is `build/coverage/report.txt`. The
+  testbench, the checkers and the macro models are not instrumented. A
+  line is a point of type `line` in the coverage file (a block of
+  statements). A branch is a point of type `branch` (both arms of an `if`
+  without `else`, both arms of `?:`) or a `line` point that is an arm of
+  an `if`, `else` or `case`. Exclusions, one location and reason a line,
+  are in `dv/coverage/exclusions`. A unit or cover point that is below
+  target fails the stage unless `dv/coverage/known_low` names it with its
+  figure and reason. `make ci COVERAGE=` builds without coverage, and
+  then the stage fails.
 - `make synth TOP=<module>` and `make pnr TOP=<module>` run the OpenROAD flow
   on one block (`FLOW_HOME` must point at the flow). `make synth-units`
   synthesizes every unit of `wptr_top` on its own at its parameters in the
