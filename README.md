@@ -186,7 +186,7 @@ assertions on, from random initial state, on fixed seeds.
 | Read of `FAIL_CLOSED` accepted after a clear's write response | cleared flag | B 3 cycles after the handshake (every other write 1 cycle), every read after B returned 0 on quiet runs, and under traffic none returned 1 before the ring could have filled again | `make test TESTS=top_fail_closed_clear SEEDS="1 2 3 4"` |
 | Counters against the testbench's own counts | equal | every counter equal at the end of every top-level test | `make test` (every `top_*` test) |
 | Mutants killed | 35 drawn, at most 2 waived | see `dv/mutants/mutants.tsv` | `make mutants` |
-| RTL coverage on 12 top-level runs | none set | 94.8% line, 93.3% toggle, lowest bank (67.3% toggle) and csr (84.3% line) | `make coverage`, run before the egress and arithmetic rework |
+| RTL line and branch coverage, unit tests only (the top-level tests were not run with coverage) | 90% of lines and 90% of branches, per unit and for the gate | every unit 96.2% or more on both (lowest `account`, 51 of 53 branches), gate 604 of 605 lines (99.8%) and 1,284 of 1,288 branches (99.7%) after 44 excluded locations; cover points not run | `make coverage TESTS="<every unit test>"` |
 
 Synthesis before placement (ASAP7, 2,604 ps clock, WC corner, 30% input and
 output delays, ideal clock, no wires). `make synth-units` synthesizes each
