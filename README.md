@@ -44,13 +44,15 @@ finding is `doc/design_review.rst`. Software sees the block through
 ## Build and test
 
 The test command is `make ci`, which runs every check of `make lint`,
-`make test`, `make elab`, `make mutants` and `make formal` in one job pool,
-so `make ci -j N` keeps N jobs busy whatever their stage. Every lint top,
-elab top, test build, test run, mutant row and proof task is one job, and
-ci prints one summary per stage at the end and fails if any stage failed.
-`.ci/run` checks the tools, installs ccache from Debian if it is missing and
-calls `make ci -j $(nproc) --output-sync=target VERILATOR_JOBS=2`. The tools
-are Verilator 5.052, slang, Yosys with `read_slang` and SymbiYosys.
+`make test`, `make elab`, `make mutants`, `make formal` and the coverage
+check in one job pool, so `make ci -j N` keeps N jobs busy whatever their
+stage. Every lint top, elab top, test build, test run, mutant row and proof
+task is one job. Once every test has run, the coverage check of
+`make coverage` merges their coverage files. ci prints one summary per stage
+at the end and fails if any stage failed. `.ci/run` checks the tools,
+installs ccache from Debian if it is missing and calls
+`make ci -j $(nproc) --output-sync=target VERILATOR_JOBS=2`. The tools are
+Verilator 5.052, slang, Yosys with `read_slang` and SymbiYosys.
 
 - `make test` builds every `dv/unit/*/sim.f` with Verilator (assertions on)
   and runs it on its fixed seeds from random initial state. The top-level
@@ -84,12 +86,22 @@ are Verilator 5.052, slang, Yosys with `read_slang` and SymbiYosys.
   has a cover task that shows its harness reaches the cases the proof is
   about. The proofs, their sizes and depths are in the table of formal
   proofs under Measured results.
-- `make coverage` builds the top testbench with line and toggle coverage in
-  `build/coverage`, runs `top_random` on seeds 1 to 3 and eight directed
-  top tests (`COVERAGE_TESTS`), merges the results into
-  `build/coverage/coverage.dat` and prints line and toggle coverage per RTL
-  unit. The testbench, the checkers and the memory models are not counted.
-  It is not part of `make ci`.
+- `make coverage` merges the coverage files that every test run writes
+  (`make ci` builds every test with `--coverage-line --coverage-user`) and
+  checks 90% of lines and 90% of branches for each RTL folder and for the
+  whole gate, from the unit and top-level tests together, and every cover
+  point of `dv/top/wptr_tb_cover.sv`. It is the COVERAGE stage of
+  `make ci`, and its report is `build/coverage/report.txt`. The
+  testbench, the checkers and the macro models are not instrumented. A
+  line is a point of type `line` in the coverage file (a block of
+  statements). A branch is a point of type `branch` (both arms of an `if`
+  without `else`, both arms of `?:`) or a `line` point that is an arm of
+  an `if`, `else` or `case`. Exclusions, one location and reason a line,
+  are in `dv/coverage/exclusions`. A unit or cover point that is below
+  target fails the stage unless `dv/coverage/known_low` names it with its
+  figure and reason. `make ci COVERAGE=` builds without coverage, and
+  then the stage fails. Mutant builds keep coverage on, so that they take
+  the objects their change does not touch from ccache.
 - `make synth TOP=<module>` and `make pnr TOP=<module>` run the OpenROAD flow
   on one block (`FLOW_HOME` must point at the flow). `make synth-units`
   synthesizes every unit of `wptr_top` on its own at its parameters in the
@@ -202,7 +214,7 @@ assertions on, from random initial state, on fixed seeds.
 | Read of `FAIL_CLOSED` accepted after a clear's write response | cleared flag | B 3 cycles after the handshake (every other write 1 cycle), every read after B returned 0 on quiet runs, and under traffic none returned 1 before the ring could have filled again | `make test TESTS=top_fail_closed_clear SEEDS="1 2 3 4"` |
 | Counters against the testbench's own counts | equal | every counter equal at the end of every top-level test | `make test` (every `top_*` test) |
 | Mutants killed | 35 drawn, at most 2 waived | see `dv/mutants/mutants.tsv` | `make mutants` |
-| RTL coverage on 12 top-level runs | none set | 94.8% line, 93.3% toggle, lowest bank (67.3% toggle) and csr (84.3% line) | `make coverage`, run before the egress and arithmetic rework |
+| RTL line and branch coverage, unit tests only (the top-level tests were not run with coverage) | 90% of lines and 90% of branches, per unit and for the gate | every unit 96.2% or more on both (lowest `account`, 51 of 53 branches), gate 604 of 605 lines (99.8%) and 1,284 of 1,288 branches (99.7%) after 44 excluded locations; cover points not run | `make coverage TESTS="<every unit test>"` |
 
 The formal proofs run at the sizes given in the table. Each time is that of
 the proof task in the run above.
@@ -389,7 +401,22 @@ per RAM is in `doc/architecture.rst`.
   for one session, at most one order in the list, steps granted within 2
   cycles). Longer lists, all-session requests and disconnects have no bound
   proved, and abc pdr did not finish on the scenario in 600 s.
-- Coverage was measured before the egress and arithmetic rework and was not
-  run again.
+- The coverage stage has been run over the unit tests only. The top-level
+  testbench was not built with coverage, because the shared slot for large
+  builds stayed taken, so the figures with the top-level tests, the figures
+  of `rtl/top` and the count of every cover point in
+  `dv/top/wptr_tb_cover.sv` are not known. `dv/coverage/known_low` is
+  empty, so the COVERAGE stage of `make ci` fails on every cover point that
+  the top-level tests leave at zero until a full run has been reviewed and
+  the list filled in. The cost of coverage in the top-level build and runs
+  was not measured either.
+- The `ingress` unit test is built without coverage. Its skid checker reads
+  its expected queue in one `always_ff` block and updates it in another, so
+  its result depends on the order of the two blocks, and with coverage on
+  Verilator orders them so that the checker fails on every seed. The
+  ingress RTL is measured by the `arbiter` and `ingress_chain` tests.
+- Verilator 5.052 never counts an `if` or `case` arm that returns from a
+  function, and it cannot count a constant function, which runs only during
+  elaboration. These points are in `dv/coverage/exclusions`.
 - Hold slack before clock-tree synthesis is -10 ps on input ports wired
   straight to flops, because the minimum input delay is 0.
