@@ -34,13 +34,6 @@ COVERAGE_FLAGS ?= --coverage-line --coverage-user scripts/coverage.vlt
 VERILATOR_TEST_FLAGS += $(if $(COVERAGE),$(COVERAGE_FLAGS))
 coverage_file = $(if $(COVERAGE),+verilator+coverage+file+$(BUILD)/test/$(1)/seed_$(2).dat)
 
-# The ingress test is built without coverage. Its skid checker reads its
-# expected queue in one always_ff block and updates it in another, and with
-# coverage on Verilator orders the two blocks so that the checker fails. The
-# ingress RTL is measured by the arbiter and ingress chain tests.
-COVERAGE_SKIP := ingress
-BUILD_FLAGS_ingress = $(UNIT_BUILD_FLAGS) $(if $(COVERAGE),--no-coverage-line --no-coverage-user)
-
 # LINT AND ELAB TOPS
 # A top may carry parameters as top:NAME=VALUE:NAME=VALUE.
 PRIMITIVE_TOPS := \
@@ -291,7 +284,7 @@ COVERAGE_BUILD := $(BUILD)/coverage
 COVERAGE_EXCLUSIONS := dv/coverage/exclusions
 COVERAGE_KNOWN_LOW := dv/coverage/known_low
 COVERAGE_RESULT := $(COVERAGE_BUILD)/coverage.result
-COVERAGE_DATS = $(filter-out $(patsubst %,$(BUILD)/test/%/%,$(COVERAGE_SKIP)),$(TEST_RESULTS:.result=.dat))
+COVERAGE_DATS = $(TEST_RESULTS:.result=.dat)
 
 $(BUILD_STATUSES): scripts/coverage.vlt
 

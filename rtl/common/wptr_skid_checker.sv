@@ -26,23 +26,19 @@ module wptr_skid_checker #(
   ))
   else $error("out_data changed while stalled");
 
-  // OCCUPANCY
-  always_ff @(posedge clk) begin
-    if (rst_n) begin
+  // OCCUPANCY AND SCOREBOARD
+  // The occupancy checks read the queue in the block that updates it, so
+  // they always see the entries held before this edge.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      expected_queue.delete();
+    end else begin
       assert (expected_queue.size() <= 2)
       else $error("%0d entries held", expected_queue.size());
       assert (in_ready == (expected_queue.size() < 2))
       else $error("in_ready %b with %0d entries", in_ready, expected_queue.size());
       assert (out_valid == (expected_queue.size() != 0))
       else $error("out_valid %b with %0d entries", out_valid, expected_queue.size());
-    end
-  end
-
-  // SCOREBOARD
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      expected_queue.delete();
-    end else begin
       if (pop) begin
         assert (expected_queue.size() != 0 && out_data == expected_queue[0])
         else $error("pop of %h out of order", out_data);

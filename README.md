@@ -410,11 +410,6 @@ per RAM is in `doc/architecture.rst`.
   the top-level tests leave at zero until a full run has been reviewed and
   the list filled in. The cost of coverage in the top-level build and runs
   was not measured either.
-- The `ingress` unit test is built without coverage. Its skid checker reads
-  its expected queue in one `always_ff` block and updates it in another, so
-  its result depends on the order of the two blocks, and with coverage on
-  Verilator orders them so that the checker fails on every seed. The
-  ingress RTL is measured by the `arbiter` and `ingress_chain` tests.
 - Verilator 5.052 never counts an `if` or `case` arm that returns from a
   function, and it cannot count a constant function, which runs only during
   elaboration. These points are in `dv/coverage/exclusions`.
