@@ -224,6 +224,21 @@ update read at stage 18 sees the valid-bit writes of transactions 5 or more
 ahead. Stage 20 merges the writes of the transactions 4, 3 and 2 ahead,
 oldest first, and the one ahead is covered by its two outcomes.
 
+The order unit carries a transaction in ``order_track_t`` up to E and in
+the narrower ``order_late_t`` from E to commit, which drops the index
+results, the creation word and every view field but the report end and the
+base handle. The full view has its own stage-7 register for the decision
+unit. Only valid bits and control state are reset:
+
+- a track stage loads its data when a valid transaction enters it,
+- a young-window entry when its new-order bit is set,
+- a forward entry with its valid bit,
+- a history entry when the commit created an order or set a flag.
+
+Every reader qualifies the data with these bits, so an empty stage may hold
+stale data. The stage-7 view and the stage-21 vote pass it on, and the
+decision unit qualifies both with its own stage valid.
+
 State and RAMs
 --------------
 

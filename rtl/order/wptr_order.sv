@@ -3,7 +3,11 @@ module wptr_order
   import wptr_pkg::*;
   import wptr_order_pkg::*;
   import wptr_order_links_pkg::*;
-(
+#(
+    // Smaller RAM depths alias slots and buckets, and serve timing runs only
+    parameter int unsigned STORE_DEPTH = ORDER_SLOTS,
+    parameter int unsigned INDEX_DEPTH = INDEX_BUCKETS
+) (
     input  logic                    clk,
     input  logic                    rst_n,
     input  logic                    init_active,
@@ -29,6 +33,8 @@ module wptr_order
 
   localparam int unsigned CREATION_W = $bits(order_creation_t);
   localparam int unsigned STATE_W = $bits(order_state_t);
+  localparam int unsigned STORE_ADDRESS_W = $clog2(STORE_DEPTH);
+  localparam int unsigned FREE_COUNT_W = STORE_ADDRESS_W + 1;
 
   // EPOCH
   // A write in cycle c applies from the transaction sequenced in c + 2, which
@@ -56,9 +62,11 @@ module wptr_order
   order_late_t late_q[STAGE_E:TRACK_LAST];
   logic [STAGE_STORE_DATA:2] track_valid_q;
   logic [TRACK_LAST:STAGE_E] late_valid_q;
+  // The data arrays are packed. Unpacked arrays with enables and no reset
+  // are collected by Yosys into one wide memory.
   // verilator lint_off UNUSEDSIGNAL
-  order_track_t track_data_q[2:STAGE_STORE_DATA];  // valid bit unused
-  order_late_t late_data_q[STAGE_E:TRACK_LAST];  // valid bit unused
+  order_track_t [STAGE_STORE_DATA:2] track_data_q;  // valid bit unused
+  order_late_t [TRACK_LAST:STAGE_E] late_data_q;  // valid bit unused
   // verilator lint_on UNUSEDSIGNAL
   order_late_t late_next[STAGE_STORE_DATA:TRACK_LAST-1];
   order_view_t view_q;  // stage 7
@@ -71,9 +79,9 @@ module wptr_order
   logic [HISTORY_LAST:HISTORY_FIRST] history_set_cancel_q;
   logic [HISTORY_LAST:HISTORY_FIRST] history_set_replace_q;
   // verilator lint_off UNUSEDSIGNAL
-  order_young_t young_data_q[2:YOUNG_LAST];  // new-order bit unused
-  order_forward_t forward_data_q[FORWARD_FIRST:FORWARD_LAST];  // valid bit unused
-  order_history_t history_data_q[HISTORY_FIRST:HISTORY_LAST];  // effect bits unused
+  order_young_t [YOUNG_LAST:2] young_data_q;  // new-order bit unused
+  order_forward_t [FORWARD_LAST:FORWARD_FIRST] forward_data_q;  // valid bit unused
+  order_history_t [HISTORY_LAST:HISTORY_FIRST] history_data_q;  // effect bits unused
   // verilator lint_on UNUSEDSIGNAL
   order_history_t history_s22;
 
@@ -160,7 +168,9 @@ module wptr_order
   logic placement_valid_s22;  // checked by the bound checker
   // verilator lint_on UNUSEDSIGNAL
 
-  wptr_order_index u_index (
+  wptr_order_index #(
+      .BUCKETS(INDEX_DEPTH)
+  ) u_index (
       .clk(clk),
       .rst_n(rst_n),
       .init_active(init_active),
@@ -207,7 +217,6 @@ module wptr_order
   always_comb begin
     track_s3 = track_q[STAGE_STORE_READ];
     track_s3.index_hit = index_hit_s3;
-    track_s3.index_slot = index_slot_s3;
     track_s3.index_generation = index_generation_s3;
     if (track_s3.kind == CLASS_REPORT || track_s3.kind == CLASS_STEP) begin
       track_s3.slot = track_s3.handle.slot;
@@ -227,32 +236,32 @@ module wptr_order
   order_creation_t creation_write_data_s22;
 
   wptr_ram_1r1w #(
-      .DEPTH(ORDER_SLOTS),
+      .DEPTH(STORE_DEPTH),
       .WIDTH(CREATION_W),
       .READ_LATENCY(2),
       .INPUT_REGISTER(1'b1)
   ) u_creation_ram (
       .clk(clk),
       .read_enable(track_s3.valid),
-      .read_address(track_s3.slot),
+      .read_address(track_s3.slot[STORE_ADDRESS_W-1:0]),
       .read_data(creation_s6),
       .write_enable(creation_write_s22),
-      .write_address(store_slot_s22),
+      .write_address(store_slot_s22[STORE_ADDRESS_W-1:0]),
       .write_data(creation_write_data_s22)
   );
 
   wptr_ram_1r1w #(
-      .DEPTH(ORDER_SLOTS),
+      .DEPTH(STORE_DEPTH),
       .WIDTH(STATE_W),
       .READ_LATENCY(2),
       .INPUT_REGISTER(1'b1)
   ) u_state_ram (
       .clk(clk),
       .read_enable(track_s3.valid),
-      .read_address(track_s3.slot),
+      .read_address(track_s3.slot[STORE_ADDRESS_W-1:0]),
       .read_data(state_s6),
       .write_enable(store_write_s22),
-      .write_address(store_slot_s22),
+      .write_address(store_slot_s22[STORE_ADDRESS_W-1:0]),
       .write_data(state_write_s22)
   );
 
@@ -459,18 +468,26 @@ module wptr_order
   );
 
   // FREE SLOTS AND LIVE COUNT
-  wptr_order_free u_free (
+  logic [STORE_ADDRESS_W-1:0] free_head_address;
+  logic [FREE_COUNT_W-1:0] free_untouched_count;
+
+  wptr_order_free #(
+      .SLOTS(STORE_DEPTH)
+  ) u_free (
       .clk(clk),
       .rst_n(rst_n),
       .pop_s22(new_commit_s22),
       .push_s22(end_commit_s22),
-      .push_slot_s22(track_s22.slot),
+      .push_slot_s22(track_s22.slot[STORE_ADDRESS_W-1:0]),
       .push_generation_s22(track_s22.effect.generation),
       .head_valid(free_head_valid),
-      .head_slot(free_head_slot),
+      .head_slot(free_head_address),
       .head_generation(free_head_generation),
-      .untouched(free_untouched)
+      .untouched(free_untouched_count)
   );
+
+  assign free_head_slot = slot_t'(free_head_address);
+  assign free_untouched = live_count_t'(free_untouched_count);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

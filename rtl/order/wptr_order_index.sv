@@ -2,7 +2,9 @@
 module wptr_order_index
   import wptr_pkg::*;
   import wptr_order_pkg::*;
-(
+#(
+    parameter int unsigned BUCKETS = INDEX_BUCKETS  // RAM depth, smaller only for timing runs
+) (
     input  logic                   clk,
     input  logic                   rst_n,
     input  logic                   init_active,
@@ -33,6 +35,9 @@ module wptr_order_index
 );
 
   localparam int unsigned ENTRY_W = $bits(index_entry_t);
+  localparam int unsigned KEY_ADDRESS_W = $clog2(BUCKETS);
+  localparam int unsigned WORDS = BUCKETS / BITMAP_BUCKETS;
+  localparam int unsigned WORD_ADDRESS_W = $clog2(WORDS);
 
   typedef struct packed {
     logic            valid;
@@ -93,8 +98,8 @@ module wptr_order_index
   logic [INDEX_TABLES-1:0] write_valid_q;
   logic [INDEX_TABLES-1:0] write_valid_q2;
   // verilator lint_off UNUSEDSIGNAL
-  bitmap_write_t write_data_q[INDEX_TABLES];  // valid bit unused
-  bitmap_write_t write_data_q2[INDEX_TABLES];
+  bitmap_write_t [INDEX_TABLES-1:0] write_data_q;  // valid bit unused, packed to stay registers
+  bitmap_write_t [INDEX_TABLES-1:0] write_data_q2;
   // verilator lint_on UNUSEDSIGNAL
   logic key_write;
   index_location_t key_write_location;
@@ -123,18 +128,18 @@ module wptr_order_index
 
     for (genvar way = 0; way < INDEX_WAYS; way++) begin : g_way
       wptr_ram_1r1w #(
-          .DEPTH(INDEX_BUCKETS),
+          .DEPTH(BUCKETS),
           .WIDTH(ENTRY_W),
           .READ_LATENCY(1),
           .INPUT_REGISTER(1'b1)
       ) u_key_ram (
           .clk(clk),
           .read_enable(lookup_valid_s1),
-          .read_address(lookup_bucket_s1[table_index]),
+          .read_address(lookup_bucket_s1[table_index][KEY_ADDRESS_W-1:0]),
           .read_data(way_entry_s3[table_index][way]),
           .write_enable(key_write && key_write_location.table_id == table_index
                         && key_write_location.way == index_way_t'(way)),
-          .write_address(key_write_location.bucket),
+          .write_address(key_write_location.bucket[KEY_ADDRESS_W-1:0]),
           .write_data(insert_entry_s22)
       );
     end
@@ -142,32 +147,32 @@ module wptr_order_index
     // Two copies of the valid bits: one for the key lookup and one for the
     // occupancy read at stage 18, because both are read in every cycle.
     wptr_ram_1r1w #(
-        .DEPTH(BITMAP_WORDS),
+        .DEPTH(WORDS),
         .WIDTH(BITMAP_WORD_W),
         .READ_LATENCY(1),
         .INPUT_REGISTER(1'b1)
     ) u_lookup_bitmap_ram (
         .clk(clk),
         .read_enable(lookup_valid_s1),
-        .read_address(word_of(lookup_bucket_s1[table_index])),
+        .read_address(WORD_ADDRESS_W'(word_of(lookup_bucket_s1[table_index]))),
         .read_data(lookup_word_s3[table_index]),
         .write_enable(table_write.valid),
-        .write_address(table_write.address),
+        .write_address(table_write.address[WORD_ADDRESS_W-1:0]),
         .write_data(table_write.data)
     );
 
     wptr_ram_1r1w #(
-        .DEPTH(BITMAP_WORDS),
+        .DEPTH(WORDS),
         .WIDTH(BITMAP_WORD_W),
         .READ_LATENCY(1),
         .INPUT_REGISTER(1'b1)
     ) u_update_bitmap_ram (
         .clk(clk),
         .read_enable(update_s18 != INDEX_KEEP),
-        .read_address(update_read_address_s18[table_index]),
+        .read_address(update_read_address_s18[table_index][WORD_ADDRESS_W-1:0]),
         .read_data(update_word_s20[table_index]),
         .write_enable(table_write.valid),
-        .write_address(table_write.address),
+        .write_address(table_write.address[WORD_ADDRESS_W-1:0]),
         .write_data(table_write.data)
     );
   end
@@ -228,7 +233,12 @@ module wptr_order_index
     index_location_t location;
   } update_request_t;
 
-  update_request_t request_s19;
+  typedef struct packed {
+    index_bucket_t   bucket0;
+    index_bucket_t   bucket1;
+    index_location_t location;
+  } update_target_t;
+
   update_request_t request_s20;
   update_request_t request_s21;
   // verilator lint_off UNUSEDSIGNAL
@@ -238,12 +248,10 @@ module wptr_order_index
   index_update_e   update_s20;
   index_update_e   update_s21;
   index_update_e   update_s22;
-  // verilator lint_off UNUSEDSIGNAL
-  update_request_t request_data_s19;  // update field unused
-  update_request_t request_data_s20;
-  update_request_t request_data_s21;
-  update_request_t request_data_s22;
-  // verilator lint_on UNUSEDSIGNAL
+  update_target_t  target_s19;
+  update_target_t  target_s20;
+  update_target_t  target_s21;
+  update_target_t  target_s22;
 
   always_comb begin
     update_read_address_s18[0] = word_of(update_bucket0_s18);
@@ -270,31 +278,38 @@ module wptr_order_index
 
   always_ff @(posedge clk) begin
     if (update_s18 != INDEX_KEEP) begin
-      request_data_s19.bucket0  <= update_bucket0_s18;
-      request_data_s19.bucket1  <= update_bucket1_s18;
-      request_data_s19.location <= update_location_s18;
+      target_s19 <= '{
+          bucket0: update_bucket0_s18,
+          bucket1: update_bucket1_s18,
+          location: update_location_s18
+      };
     end
     if (update_s19 != INDEX_KEEP) begin
-      request_data_s20 <= request_data_s19;
+      target_s20 <= target_s19;
     end
     if (update_s20 != INDEX_KEEP) begin
-      request_data_s21 <= request_data_s20;
+      target_s21 <= target_s20;
     end
     if (update_s21 != INDEX_KEEP) begin
-      request_data_s22 <= request_data_s21;
+      target_s22 <= target_s21;
     end
   end
 
-  always_comb begin
-    request_s19 = request_data_s19;
-    request_s19.update = update_s19;
-    request_s20 = request_data_s20;
-    request_s20.update = update_s20;
-    request_s21 = request_data_s21;
-    request_s21.update = update_s21;
-    request_s22 = request_data_s22;
-    request_s22.update = update_s22;
-  end
+  function automatic update_request_t request_of(input index_update_e update,
+                                                 input update_target_t target);
+    return
+    '{
+        update: update,
+        bucket0: target.bucket0,
+        bucket1: target.bucket1,
+        location: target.location
+    }
+    ;
+  endfunction
+
+  assign request_s20 = request_of(update_s20, target_s20);
+  assign request_s21 = request_of(update_s21, target_s21);
+  assign request_s22 = request_of(update_s22, target_s22);
 
   // Address of each table word a request touches
   function automatic bitmap_address_t request_word(input update_request_t request,

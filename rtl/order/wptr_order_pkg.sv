@@ -212,7 +212,6 @@ package wptr_order_pkg;
     logic [YOUNG_SPAN:1] young_header;
     // stage 3: index and storage read
     logic                index_hit;
-    slot_t               index_slot;
     generation_t         index_generation;
     slot_t               slot;
   } order_track_t;
