@@ -226,8 +226,8 @@ oldest first, and the one ahead is covered by its two outcomes.
 
 The order unit carries a transaction in ``order_track_t`` up to E and in
 the narrower ``order_late_t`` from E to commit, which drops the index
-results, the creation word and every view field but the report end and the
-base handle. The full view has its own stage-7 register for the decision
+results, the creation fields other than the index location, side and
+session, and every view field but the report end and the base handle. The full view has its own stage-7 register for the decision
 unit. Only valid bits and control state are reset:
 
 - a track stage loads its data when a valid transaction enters it,
