@@ -103,7 +103,7 @@ signal named ``..._sN`` belongs to the transaction in stage *N*.
        and firm lookup for the chosen levels
    * - 8 to 19
      - Arithmetic (12 cycles), decision-state reads (position buckets, level
-       sums, order flags, credits), base selection and headroom at 19
+       sums, order flags, credits), base selection and limit headroom at 19
    * - 20
      - D-1: every stateful check for both outcomes of the transaction ahead
    * - 21
@@ -236,6 +236,15 @@ matches, and each level sum when its account, group or firm matches.
 
 The view at stage 22 is the transaction's update when it commits (a report,
 or a check whose accept is set) and its unchanged view when it does not.
+
+Stage 19 selects the base notional of a replace (the young history entry or
+notional B) and registers it with notional B and the report mode. The replace
+difference, its compare, the clamp of the extra notional and the report term
+are formed at stage 20 from those registers, and notional A of the transaction
+in stage 20 is the first entry of the young history. We moved them because
+the stage 19 inputs arrive late in the cycle, which leaves too little time for
+a 168-bit subtract, compare and clamp. The level and position headroom are
+still formed and registered at stage 19.
 
 State and RAMs
 --------------

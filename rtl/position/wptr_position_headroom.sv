@@ -1,4 +1,4 @@
-// Increases, base selection, limit headroom and report mode term in stage 19.
+// Base selection and limit headroom in stage 19, notional increase and report term in stage 20.
 module wptr_position_headroom
   import wptr_pkg::*;
   import wptr_position_pkg::*;
@@ -42,26 +42,56 @@ module wptr_position_headroom
     end
   end
 
-  // NOTIONAL INCREASE
+  // BASE SELECTION
   notional_t base;
-  logic signed [NOTIONAL_W+1:0] replace_difference;
-  logic notional_increase;
-  notional_t notional_delta;
   logic signed [LEVEL_DELTA_W-1:0] base_credit;
 
   assign base = op_s19.young_base ? young_base : notional_b_s19;
-  assign replace_difference = $signed({2'b00, notional_a_s19}) - $signed({2'b00, base});
-  assign notional_increase = op_s19.replace ? replace_difference > 0 : notional_a_s19 != '0;
-  assign notional_delta = !notional_increase ? '0 :
-      op_s19.replace ? replace_difference[NOTIONAL_W-1:0] : notional_a_s19;
   assign base_credit = op_s19.replace ? LEVEL_DELTA_W'(base) : '0;
 
-  // Only an accepted replace keeps its Xn, and acceptance bounds it below the limit width.
+  // STAGE 20 OPERANDS
+  // The replace difference, its clamp and the report term are formed in
+  // stage 20 from these registers rather than from the stage 19 inputs, which
+  // leave too little of the cycle for a 168-bit subtract, compare and clamp.
+  // Notional A of the transaction in stage 20 is the first history entry.
+  notional_t base_s20;
+  notional_t notional_b_s20;
+  logic replace_s20;
+  notional_mode_e notional_mode_s20;
+  notional_t notional_a_s20;
+
+  always_ff @(posedge clk) begin
+    if (stage_valid_s19) begin
+      base_s20 <= base;
+      notional_b_s20 <= notional_b_s19;
+      replace_s20 <= op_s19.replace;
+      notional_mode_s20 <= op_s19.notional_mode;
+    end
+  end
+
+  assign notional_a_s20 = notional_history[1];
+
+  // NOTIONAL INCREASE
+  notional_t replace_difference;  // used only when A exceeds the base
+  logic replace_increase;
+  logic notional_increase;
+  notional_t notional_delta;
+
+  assign replace_difference = notional_a_s20 - base_s20;
+  assign replace_increase = notional_a_s20 > base_s20;
+  assign notional_increase = replace_s20 ? replace_increase : notional_a_s20 != '0;
+  assign notional_delta = !notional_increase ? '0 :
+      replace_s20 ? replace_difference : notional_a_s20;
+
+  // Only an accepted replace keeps its Xn, and acceptance bounds it below the
+  // limit width. The clamp reads the difference, not the selected delta.
+  logic extra_clamp;
   logic [EXTRA_NOTIONAL_W-1:0] extra_notional;
 
-  assign extra_notional = !op_s19.replace ? '0 :
-      notional_delta >= NOTIONAL_W'({EXTRA_NOTIONAL_W{1'b1}}) ? '1 :
-      notional_delta[EXTRA_NOTIONAL_W-1:0];
+  assign extra_clamp = replace_difference[NOTIONAL_W-1:EXTRA_NOTIONAL_W] != '0 ||
+      &replace_difference[EXTRA_NOTIONAL_W-1:0];
+  assign extra_notional = !(replace_s20 && replace_increase) ? '0 :
+      extra_clamp ? '1 : replace_difference[EXTRA_NOTIONAL_W-1:0];
 
   // LEVEL HEADROOM
   // L x 10^5 - N (+ base), so that D-1 compares the level sum against it.
@@ -71,18 +101,29 @@ module wptr_position_headroom
   endfunction
 
   // REPORT MODE TERM
+  notional_t report_plus;
+  notional_t report_minus;
   logic signed [LEVEL_DELTA_W-1:0] report_change;
 
   always_comb begin
-    case (op_s19.notional_mode)
-      NOTIONAL_RELEASE_A: report_change = -$signed(LEVEL_DELTA_W'(notional_a_s19));
-      NOTIONAL_RELEASE_B: report_change = -$signed(LEVEL_DELTA_W'(notional_b_s19));
-      NOTIONAL_SETTLE:
-      report_change = $signed(LEVEL_DELTA_W'(notional_a_s19)) -
-          $signed(LEVEL_DELTA_W'(notional_b_s19));
-      default: report_change = '0;
+    report_plus  = '0;
+    report_minus = '0;
+    case (notional_mode_s20)
+      NOTIONAL_RELEASE_A: report_minus = notional_a_s20;
+      NOTIONAL_RELEASE_B: report_minus = notional_b_s20;
+      NOTIONAL_SETTLE: begin
+        report_plus  = notional_a_s20;
+        report_minus = notional_b_s20;
+      end
+      default: ;
     endcase
   end
+
+  assign report_change = $signed(
+      LEVEL_DELTA_W'(report_plus)
+  ) - $signed(
+      LEVEL_DELTA_W'(report_minus)
+  );
 
   // POSITION HEADROOM
   // Limit - dq minus what the transaction ahead adds to our measure (net + open
@@ -129,10 +170,6 @@ module wptr_position_headroom
   // STAGE 20 REGISTER
   always_ff @(posedge clk) begin
     if (stage_valid_s19) begin
-      headroom_s20.notional_increase <= notional_increase;
-      headroom_s20.notional_delta <= notional_delta;
-      headroom_s20.extra_notional <= extra_notional;
-      headroom_s20.report_change <= report_change;
       headroom_s20.account_headroom <= level_headroom(
           account_limit_s19, notional_a_s19, base_credit
       );
@@ -146,5 +183,10 @@ module wptr_position_headroom
       end
     end
   end
+
+  assign headroom_s20.notional_increase = notional_increase;
+  assign headroom_s20.notional_delta = notional_delta;
+  assign headroom_s20.extra_notional = extra_notional;
+  assign headroom_s20.report_change = report_change;
 
 endmodule

@@ -87,7 +87,7 @@ package wptr_position_pkg;
     logic signed [LEVEL_DELTA_W-1:0] notional_change;
   } position_report_delta_t;
 
-  // Stage 19 results for the vote and the commit
+  // Headroom for the vote and the commit, formed in stages 19 and 20
   typedef struct packed {
     logic                                notional_increase;  // dn > 0
     notional_t                           notional_delta;     // dn, or zero
