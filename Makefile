@@ -277,7 +277,7 @@ SYN_FLOW = TMPDIR=/tmp $(MAKE) --no-print-directory -C $(SYN_WORK) -f $(FLOW_HOM
   DESIGN_CONFIG=$(abspath syn/config.mk) TOP=$(TOP) WORK_HOME=$(SYN_WORK) NUM_CORES=$(SYN_JOBS) \
   VERILOG_TOP_PARAMS="$(SYN_PARAMS)"
 
-.PHONY: synth synth-ports synth-buffered synth-units pnr pnr-report
+.PHONY: synth synth-ports synth-buffered synth-units pnr pnr-timing pnr-report
 
 synth:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
@@ -315,6 +315,15 @@ pnr:
 	WPTR_TIME_RESET=1 WPTR_TIMING_STAGE=6_final $(SYN_FLOW) FLOW_VARIANT=pnr \
 	  run RUN_SCRIPT=$(abspath syn/timing.tcl) RUN_LOG_NAME_STEM=6_3_timing
 	@syn/summary $(SYN_WORK) $(TOP) pnr 6_final
+
+# Timing of a layout at an earlier stage, for a run that stopped before the
+# end, for example make pnr-timing TOP=wptr_decision PNR_STAGE=4_cts.
+PNR_STAGE ?= 6_final
+pnr-timing:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	WPTR_TIME_RESET=1 WPTR_TIMING_STAGE=$(PNR_STAGE) $(SYN_FLOW) FLOW_VARIANT=pnr \
+	  run RUN_SCRIPT=$(abspath syn/timing.tcl) RUN_LOG_NAME_STEM=$(PNR_STAGE)_timing
+	@cat $(SYN_WORK)/reports/asap7/$(TOP)/pnr/$(word 2,$(subst _, ,$(PNR_STAGE)))_summary.txt
 
 # One row per laid-out block, from every pnr work area or from PNR_BLOCKS.
 PNR_BLOCKS ?= $(shell find $(BUILD)/syn -mindepth 5 -maxdepth 5 -path '*/logs/asap7/*/pnr' \

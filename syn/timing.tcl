@@ -57,6 +57,18 @@ foreach corner $::env(CORNERS) {
   puts $summary [format "hold_tns_%s %.1f" $corner [sta::total_negative_slack -scene $corner -min]]
 }
 
+# Recovery at WC and removal at BC, once resets are timed
+set reset_pins [all_registers -async_pins]
+if {[info exists ::env(WPTR_TIME_RESET)] && [llength $reset_pins] > 0} {
+  foreach {check corner delay} {recovery WC max removal BC min} {
+    set paths [find_timing_paths -to $reset_pins -scenes $corner -path_delay $delay]
+    if {[llength $paths] != 1} {
+      error "no $check path at $corner"
+    }
+    puts $summary [format "%s_slack_%s %.1f" $check $corner [get_property [lindex $paths 0] slack]]
+  }
+}
+
 # Signal nets with two or more pins and no wire in the database
 if {$stage eq "6_final"} {
   set unrouted 0
