@@ -90,6 +90,9 @@ Verilator 5.052, slang and Yosys with `read_slang`.
   `make synth-buffered TOP=<module>` times a synthesized block again after
   OpenROAD's `repair_design` has buffered its high-fanout nets, with no
   wires, and `make synth-units` adds that estimate to its tables.
+- `make pnr-timing TOP=<module> PNR_STAGE=<stage>` times a layout at an
+  earlier stage (for example `4_cts`) with the reset checks, for a run that
+  stopped before the end.
 - `make pnr-report` prints one row per laid-out block in `build/syn`, or per
   block of `PNR_BLOCKS`, from the flow's reports: cells, area, utilization,
   worst and total negative setup slack at WC, worst hold slack at BC, router
@@ -256,10 +259,67 @@ single adder, and chooses the tick band before its operand register. It was
 219,705 cells and 28,981 um2 with an adder per 16 x 16 partial product, and
 its slack fell from 907.4 ps to 376.7 ps with the change.
 
-`make pnr TOP=wptr_sequencer` routed the sequencer as it was before its
-hash was restructured, with 42.2 ps setup slack at WC, 2.3 ps hold slack at
-BC and no DRC violation. The other units were not placed. The macro count
-per RAM is in `doc/architecture.rst`.
+The macro count per RAM is in `doc/architecture.rst`.
+
+### Layout
+
+The gate is far past 40,000 cells, so `make pnr` lays it out one unit at a
+time, at the unit's parameters in the gate, with the config and SDC of
+synthesis. Layout and gate-level builds define `WPTR_LAYOUT_SIZES`, which
+shrinks the largest tables of the package:
+
+| Size | Shipped | Layout |
+|---|---|---|
+| `INSTRUMENTS` | 65,536 | 1,024 |
+| `ORDER_SLOTS` | 131,072 | 2,048 |
+| `INDEX_BUCKETS`, per choice | 16,384 | 256 |
+| `POSITION_BUCKETS`, per choice | 32,768 | 512 |
+
+Record and handle fields keep their shipped widths, so a reduced table is
+addressed by the low bits of its field. The units in the queue hold none of
+these tables. Their only change is the bucket fields of the sequenced
+transaction, which are 24 bits narrower.
+
+A layout run sets `WPTR_TIME_RESET`, and the SDC then times `rst_n` with the
+same port delays as every other input, so recovery and removal are checked
+at every reset pin once the clock tree is built. The SDC used to keep its
+false path from `rst_n` in layout runs too, so the earlier sequencer layout
+below timed no reset path. Unit pins are placed one track apart, and
+`wptr_decision` is floorplanned at 20% utilization
+(`LAYOUT_UTILIZATION_wptr_decision` in `syn/config.mk`).
+
+No block reached the end of the flow, so `make pnr-report` has no row yet.
+The runs were:
+
+| Block | Run | Stage reached | Figures |
+|---|---|---|---|
+| `wptr_decision`, shipped sizes | 1 | pin placement | 11,169 pins for 5,072 places on a 492.8 um die edge at 40% utilization |
+| `wptr_decision`, layout sizes | 2 | global routing, stopped | 31,582 cells without taps on a 173.3 um square die, 11,051 pins. After clock-tree synthesis, with placement parasitics: setup +4.7 ps at WC, hold 0.0 ps at BC, recovery +1,513.7 ps at WC and removal +13.2 ps at BC over its 94 reset pins (`make pnr-timing TOP=wptr_decision PNR_STAGE=4_cts`). Global routing still had overflow after 15 of its 30 congestion iterations when the run was stopped. |
+
+The other units of the queue were not laid out. Only one layout runs at a
+time on the shared machine, and the second decision run held that slot until
+every run had to stop.
+
+| Block | Reason |
+|---|---|
+| `wptr_arith_multiplier` | Skipped. Two multipliers make up most of the 166,340 cells of `wptr_arith`, so each is expected above 50,000 cells, which takes about two hours to route and about 18 GB. It was not synthesized on its own. |
+| `wptr_arith_limits`, `wptr_audit`, `wptr_csr`, `wptr_bank`, `wptr_arbiter`, `wptr_sequencer`, `wptr_ingress_port` | Not started. |
+
+An earlier `make pnr TOP=wptr_sequencer`, before its hash was restructured
+and before resets were timed, routed with 42.2 ps setup slack at WC, 2.3 ps
+hold slack at BC and no DRC violation.
+
+### Gate-level simulation
+
+Neither gate-level check has run. `make gate-netlist` waited 91 minutes for
+the shared lock behind other large builds and was withdrawn, because the
+Icarus run of about 4,600 cycles of the whole gate after it could not have
+ended in the time left.
+
+The top testbench does not compile in Icarus, which has no unpacked
+structs, so `make gate-smoke` uses Verilator, which reads the UDPs of the
+cell models. Verilator starts from random rather than unknown state, so the
+unknown-output check stays with Icarus.
 
 ## Known issues
 
@@ -319,3 +379,23 @@ per RAM is in `doc/architecture.rst`.
   run again.
 - Hold slack before clock-tree synthesis is -10 ps on input ports wired
   straight to flops, because the minimum input delay is 0.
+- No unit is laid out to the end of the flow, so the layout requirement
+  (every net routed, no DRC violation, no negative setup slack at WC or hold
+  slack at BC) is unmet for every block. The second `wptr_decision` run
+  stopped in global routing with overflow left after 15 of 30 congestion
+  iterations. Its best figures are +4.7 ps setup and 0.0 ps hold slack after
+  clock-tree synthesis, unrouted. Its 11,051 pins sit one track apart on M4
+  and M5 around a 173 um die, which is the likely cause of the congestion.
+  The other units of the layout queue were not started, and
+  `wptr_arith_multiplier` was skipped as too large for the time and memory
+  left.
+- The gate-level checks `make gate-reset` and `make gate-smoke` have never
+  run, because the whole-gate netlist (`make gate-netlist`) was not built.
+- With `WPTR_LAYOUT_SIZES`, lint reports the port and width truncations where
+  a shipped-width field addresses a reduced table, as Verilator warnings
+  and slang errors on `wptr_top`. They are expected, and that build is used
+  only by layout and gate-level runs.
+- The reference model keeps the shipped sizes. It matches the reduced gate
+  only while a test uses fields that fit the reduced tables and fills no
+  index bucket, position bucket or the order table, which holds for
+  `top_smoke`.
