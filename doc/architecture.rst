@@ -284,6 +284,14 @@ matches, and each level sum when its account, group or firm matches.
 The view at stage 22 is the transaction's update when it commits (a report,
 or a check whose accept is set) and its unchanged view when it does not.
 
+Stages 20 and 21 do not wait for that choice. The merge of stage 22, the
+vote and the update are each formed twice, once from the update of the
+transaction in stage 22 and once from its unchanged view, and the registered
+accept only selects which vote is registered and which view and update move
+on to stage 22. The one-cycle loop at stage 21 therefore runs from the stage 22
+registers through the merge, the level sum clamps and the entry update, and
+the accept drives only the final multiplexers.
+
 Stage 19 selects the base notional of a replace (the young history entry or
 notional B) and registers it with notional B and the report mode. The replace
 difference, its compare, the clamp of the extra notional and the report term

@@ -394,20 +394,20 @@ module wptr_position
   );
 
   // STAGE 20 (D-1)
+  // Like stage 21, the vote is formed for both outcomes of the transaction in
+  // stage 22, and its accept picks the one to register.
+  position_view_t view_s22;
+  position_view_t post_s22;
+  position_commit_t [1:0] outcome_commit_s22;  // by the outcome of stage 22
+  position_view_t [1:0] outcome_view_s20;
+  vote_t [1:0] outcome_vote_s20;
   position_view_t merged_view_s20;
   position_view_t view_s21;
   position_report_delta_t [1:0] report_delta_s21;
   notional_t notional_delta_s21;
   logic [EXTRA_NOTIONAL_W-1:0] extra_notional_s21;
-  vote_t vote_s20;
   position_view_t post_s21;
-
-  wptr_position_merge u_merge_s22_at_s20 (
-      .place   (place_stage[STAGE_VOTE]),
-      .view_in (view_s20),
-      .commit  (commit_s22),
-      .view_out(merged_view_s20)
-  );
+  position_view_t [1:0] outcome_post_s21;
 
   // Report change for each outcome of the transaction ahead
   always_ff @(posedge clk) begin
@@ -426,33 +426,55 @@ module wptr_position
     end
   end
 
-  position_report_delta_t report_delta_actual_s21;
+  // verilator lint_off UNUSEDSIGNAL
+  position_report_delta_t report_delta_actual_s21;  // read by the checker
+  // verilator lint_on UNUSEDSIGNAL
 
   assign report_delta_actual_s21 = report_delta_s21[commits_s22];
 
-  wptr_position_vote u_vote (
-      .check_s20               (check_s20),
-      .two_ahead_commits       (commits_s22),
-      .op_s20                  (op_s20),
-      .place_s20               (place_stage[STAGE_VOTE]),
-      .headroom_s20            (headroom_s20),
-      .view_s20                (merged_view_s20),
-      .ahead_touches_s21       (touches_s21),
-      .ahead_op_s21            (op_s21),
-      .ahead_place_s21         (place_stage[STAGE_UPDATE]),
-      .ahead_notional_delta_s21(notional_delta_s21),
-      .ahead_report_delta_s21  (report_delta_actual_s21),
-      .ahead_post_s21          (post_s21),
-      .vote_s20                (vote_s20)
-  );
+  for (genvar outcome = 0; outcome < 2; outcome++) begin : g_vote
+    assign outcome_commit_s22[outcome] = '{
+            valid: touches_s22,
+            place: place_stage[STAGE_COMMIT],
+            view: outcome == 1 ? post_s22 : view_s22
+        };
+
+    wptr_position_merge u_merge_s22_at_s20 (
+        .place   (place_stage[STAGE_VOTE]),
+        .view_in (view_s20),
+        .commit  (outcome_commit_s22[outcome]),
+        .view_out(outcome_view_s20[outcome])
+    );
+
+    wptr_position_vote u_vote (
+        .check_s20               (check_s20),
+        .two_ahead_commits       (1'(outcome)),
+        .op_s20                  (op_s20),
+        .place_s20               (place_stage[STAGE_VOTE]),
+        .headroom_s20            (headroom_s20),
+        .view_s20                (outcome_view_s20[outcome]),
+        .ahead_touches_s21       (touches_s21),
+        .ahead_op_s21            (op_s21),
+        .ahead_place_s21         (place_stage[STAGE_UPDATE]),
+        .ahead_notional_delta_s21(notional_delta_s21),
+        .ahead_report_delta_s21  (report_delta_s21[outcome]),
+        .ahead_post_s21          (outcome_post_s21[outcome]),
+        .vote_s20                (outcome_vote_s20[outcome])
+    );
+  end
+
+  assign merged_view_s20 = outcome_view_s20[commits_s22];
 
   always_ff @(posedge clk) begin
     if (stage_valid[STAGE_VOTE]) begin
-      position_decision_vote_s21 <= vote_s20;
+      position_decision_vote_s21 <= outcome_vote_s20[commits_s22];
     end
   end
 
   // STAGE 21 (D)
+  // The merge and update run once for each outcome of the transaction in
+  // stage 22, and its accept only picks the result. This keeps the accept off
+  // the level sum clamps of the loop that closes in this stage.
   position_view_t merged_view_s21;
   // verilator lint_off UNUSEDSIGNAL
   logic created_s21;  // read by the checker
@@ -460,31 +482,43 @@ module wptr_position
   // verilator lint_on UNUSEDSIGNAL
   logic way_write_s21;
   logic [CHOICES-1:0] word_write_s21;
-  position_view_t view_s22;
-  position_view_t post_s22;
   logic [EXTRA_NOTIONAL_W-1:0] extra_notional_s22;
+  position_view_t [1:0] outcome_merged_s21;
+  logic [1:0] outcome_created_s21;
+  logic [1:0] outcome_freed_s21;
+  logic [1:0] outcome_way_write_s21;
+  logic [1:0][CHOICES-1:0] outcome_word_write_s21;
 
-  wptr_position_merge u_merge_s22_at_s21 (
-      .place   (place_stage[STAGE_UPDATE]),
-      .view_in (view_s21),
-      .commit  (commit_s22),
-      .view_out(merged_view_s21)
-  );
+  for (genvar outcome = 0; outcome < 2; outcome++) begin : g_update
+    wptr_position_merge u_merge_s22_at_s21 (
+        .place   (place_stage[STAGE_UPDATE]),
+        .view_in (view_s21),
+        .commit  (outcome_commit_s22[outcome]),
+        .view_out(outcome_merged_s21[outcome])
+    );
 
-  wptr_position_update u_update (
-      .check_s21         (check_s21),
-      .apply_s21         (apply_s21),
-      .op_s21            (op_s21),
-      .place_s21         (place_stage[STAGE_UPDATE]),
-      .view_s21          (merged_view_s21),
-      .notional_delta_s21(notional_delta_s21),
-      .report_delta_s21  (report_delta_actual_s21),
-      .post_s21          (post_s21),
-      .created_s21       (created_s21),
-      .freed_s21         (freed_s21),
-      .way_write_s21     (way_write_s21),
-      .word_write_s21    (word_write_s21)
-  );
+    wptr_position_update u_update (
+        .check_s21         (check_s21),
+        .apply_s21         (apply_s21),
+        .op_s21            (op_s21),
+        .place_s21         (place_stage[STAGE_UPDATE]),
+        .view_s21          (outcome_merged_s21[outcome]),
+        .notional_delta_s21(notional_delta_s21),
+        .report_delta_s21  (report_delta_s21[outcome]),
+        .post_s21          (outcome_post_s21[outcome]),
+        .created_s21       (outcome_created_s21[outcome]),
+        .freed_s21         (outcome_freed_s21[outcome]),
+        .way_write_s21     (outcome_way_write_s21[outcome]),
+        .word_write_s21    (outcome_word_write_s21[outcome])
+    );
+  end
+
+  assign merged_view_s21 = outcome_merged_s21[commits_s22];
+  assign post_s21 = outcome_post_s21[commits_s22];
+  assign created_s21 = outcome_created_s21[commits_s22];
+  assign freed_s21 = outcome_freed_s21[commits_s22];
+  assign way_write_s21 = outcome_way_write_s21[commits_s22];
+  assign word_write_s21 = outcome_word_write_s21[commits_s22];
 
   always_ff @(posedge clk) begin
     if (stage_valid[STAGE_UPDATE]) begin
