@@ -833,8 +833,11 @@ bind wptr_top wptr_tb_cover u_tb_cover (
     .index_accept_s22(u_order.u_index.decision_order_accept_s22),
     .index_key_write_s22(u_order.u_index.key_write),
     .index_table_s22(u_order.u_index.placement_s22.table_id),
-    .position_used_s21(u_position.u_update.used),
-    .position_created_s21(u_position.u_update.created_s21),
-    .position_new_choice_s21(u_position.u_update.new_choice),
+    .position_used_s21(u_position.commits_s22 ? u_position.g_update[1].u_update.used :
+        u_position.g_update[0].u_update.used),
+    .position_created_s21(u_position.commits_s22 ? u_position.g_update[1].u_update.created_s21 :
+        u_position.g_update[0].u_update.created_s21),
+    .position_new_choice_s21(u_position.commits_s22 ? u_position.g_update[1].u_update.new_choice :
+        u_position.g_update[0].u_update.new_choice),
     .position_commits_s22(u_position.commits_s22)
 );
