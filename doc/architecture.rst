@@ -228,7 +228,10 @@ The order unit carries a transaction in ``order_track_t`` up to E and in
 the narrower ``order_late_t`` from E to commit, which drops the index
 results, the creation fields other than the index location, side and
 session, and every view field but the report end and the base handle. The full view has its own stage-7 register for the decision
-unit. Only valid bits and control state are reset:
+unit. Up to stage 22 the young-order window and the forward window are read
+from the track registers of the same transaction, so only their older
+entries have registers of their own. Only valid bits and control state are
+reset:
 
 - a track stage loads its data when a valid transaction enters it,
 - a young-window entry when its new-order bit is set,

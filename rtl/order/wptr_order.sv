@@ -73,14 +73,14 @@ module wptr_order
   order_young_t young_q[2:YOUNG_LAST];
   order_forward_t forward_q[FORWARD_FIRST:FORWARD_LAST];
   order_history_t history_q[HISTORY_FIRST:HISTORY_LAST];
-  logic [YOUNG_LAST:2] young_new_q;
-  logic [FORWARD_LAST:FORWARD_FIRST] forward_valid_q;
+  logic [YOUNG_LAST:TRACK_LAST+1] young_new_q;
+  logic [FORWARD_LAST:TRACK_LAST+1] forward_valid_q;
   logic [HISTORY_LAST:HISTORY_FIRST] history_created_q;
   logic [HISTORY_LAST:HISTORY_FIRST] history_set_cancel_q;
   logic [HISTORY_LAST:HISTORY_FIRST] history_set_replace_q;
   // verilator lint_off UNUSEDSIGNAL
-  order_young_t [YOUNG_LAST:2] young_data_q;  // new-order bit unused
-  order_forward_t [FORWARD_LAST:FORWARD_FIRST] forward_data_q;  // valid bit unused
+  order_young_t [YOUNG_LAST:TRACK_LAST+1] young_data_q;  // new-order bit unused
+  order_forward_t [FORWARD_LAST:TRACK_LAST+1] forward_data_q;  // valid bit unused
   order_history_t [HISTORY_LAST:HISTORY_FIRST] history_data_q;  // effect bits unused
   // verilator lint_on UNUSEDSIGNAL
   order_history_t history_s22;
@@ -268,7 +268,6 @@ module wptr_order
   // STAGE 6: E
   order_view_t view_e;
   order_late_t late_e;
-  order_forward_t forward_e;
   logic free_head_valid;
   slot_t free_head_slot;
   generation_t free_head_generation;
@@ -283,8 +282,7 @@ module wptr_order
       .history(history_q),
       .untouched(free_untouched),
       .view_e(view_e),
-      .late_e(late_e),
-      .forward_e(forward_e)
+      .late_e(late_e)
   );
 
   assign order_decision_view_s7 = view_q;
@@ -564,50 +562,65 @@ module wptr_order
   end
 
   // YOUNG-ORDER WINDOW
-  // An entry holds data only while its new-order bit is set.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      young_new_q <= '0;
-    end else begin
-      young_new_q <= {young_new_q[YOUNG_LAST-1:2], track_s1.kind == CLASS_NEW};
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (track_s1.kind == CLASS_NEW) begin
-      young_data_q[2].session <= track_s1.session;
-      young_data_q[2].client_order_id <= track_s1.client_order_id;
-      young_data_q[2].account <= track_s1.account;
-      young_data_q[2].instrument <= track_s1.instrument;
-      young_data_q[2].side <= track_s1.side;
-      young_data_q[2].venue <= track_s1.venue;
-      young_data_q[2].price <= track_s1.price;
-      young_data_q[2].quantity <= track_s1.quantity;
-      young_data_q[2].group <= '0;
-      young_data_q[2].firm <= '0;
-      young_data_q[2].m9 <= '0;
-    end
-    for (int stage = 3; stage <= YOUNG_LAST; stage++) begin
-      if (young_new_q[stage-1]) begin
-        young_data_q[stage] <= young_data_q[stage-1];
-      end
-    end
-    if (young_new_q[STAGE_E]) begin
-      young_data_q[STAGE_E+1].group <= late_s7.group;
-      young_data_q[STAGE_E+1].firm <= late_s7.firm;
-      young_data_q[STAGE_E+1].m9 <= late_s7.m9;
-    end
-  end
+  // Up to the commit stage a window entry is the track of the same
+  // transaction. Only older entries have registers of their own, and they
+  // hold data only while their new-order bit is set.
+  localparam int unsigned YOUNG_OWN_FIRST = TRACK_LAST + 1;
 
   always_comb begin
-    for (int stage = 2; stage <= YOUNG_LAST; stage++) begin
+    for (int stage = 2; stage <= TRACK_LAST; stage++) begin
+      young_q[stage] = '0;
+      if (stage <= STAGE_STORE_DATA) begin
+        young_q[stage].new_order = track_q[stage].valid && track_q[stage].kind == CLASS_NEW;
+        young_q[stage].session = track_q[stage].session;
+        young_q[stage].client_order_id = track_q[stage].client_order_id;
+        young_q[stage].account = track_q[stage].account;
+        young_q[stage].instrument = track_q[stage].instrument;
+        young_q[stage].side = track_q[stage].side;
+        young_q[stage].venue = track_q[stage].venue;
+        young_q[stage].price = track_q[stage].price;
+        young_q[stage].quantity = track_q[stage].quantity;
+      end else begin
+        young_q[stage].new_order = late_q[stage].valid && late_q[stage].kind == CLASS_NEW;
+        young_q[stage].session = late_q[stage].session;
+        young_q[stage].client_order_id = late_q[stage].client_order_id;
+        young_q[stage].account = late_q[stage].account;
+        young_q[stage].instrument = late_q[stage].instrument;
+        young_q[stage].side = late_q[stage].side;
+        young_q[stage].venue = late_q[stage].venue;
+        young_q[stage].price = late_q[stage].price;
+        young_q[stage].quantity = late_q[stage].quantity;
+        young_q[stage].group = late_q[stage].group;
+        young_q[stage].firm = late_q[stage].firm;
+        young_q[stage].m9 = late_q[stage].m9;
+      end
+    end
+    for (int stage = YOUNG_OWN_FIRST; stage <= YOUNG_LAST; stage++) begin
       young_q[stage] = young_data_q[stage];
       young_q[stage].new_order = young_new_q[stage];
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      young_new_q <= '0;
+    end else begin
+      young_new_q <= {young_new_q[YOUNG_LAST-1:YOUNG_OWN_FIRST], young_q[TRACK_LAST].new_order};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int stage = YOUNG_OWN_FIRST; stage <= YOUNG_LAST; stage++) begin
+      if (young_q[stage-1].new_order) begin
+        young_data_q[stage] <= young_q[stage-1];
+      end
+    end
+  end
+
   // REPORT EFFECTS AND DECIDED EFFECTS
-  // Only the valid and effect bits are reset. Data loads with them.
+  // Up to the commit stage a forward entry is the track of the same
+  // transaction. Only the valid and effect bits of the older entries are
+  // reset, and their data loads with them.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       forward_valid_q <= '0;
@@ -615,7 +628,9 @@ module wptr_order
       history_set_cancel_q <= '0;
       history_set_replace_q <= '0;
     end else begin
-      forward_valid_q <= {forward_valid_q[FORWARD_LAST-1:FORWARD_FIRST], forward_e.valid};
+      forward_valid_q <= {
+        forward_valid_q[FORWARD_LAST-1:TRACK_LAST+1], forward_q[TRACK_LAST].valid
+      };
       history_created_q <= {history_created_q[HISTORY_LAST-1:HISTORY_FIRST], history_s22.created};
       history_set_cancel_q <= {
         history_set_cancel_q[HISTORY_LAST-1:HISTORY_FIRST], history_s22.set_cancel
@@ -627,12 +642,9 @@ module wptr_order
   end
 
   always_ff @(posedge clk) begin
-    if (forward_e.valid) begin
-      forward_data_q[FORWARD_FIRST] <= forward_e;
-    end
-    for (int stage = FORWARD_FIRST + 1; stage <= FORWARD_LAST; stage++) begin
-      if (forward_valid_q[stage-1]) begin
-        forward_data_q[stage] <= forward_data_q[stage-1];
+    for (int stage = TRACK_LAST + 1; stage <= FORWARD_LAST; stage++) begin
+      if (forward_q[stage-1].valid) begin
+        forward_data_q[stage] <= forward_q[stage-1];
       end
     end
     if (history_s22.created || history_s22.set_cancel || history_s22.set_replace) begin
@@ -647,7 +659,13 @@ module wptr_order
   end
 
   always_comb begin
-    for (int stage = FORWARD_FIRST; stage <= FORWARD_LAST; stage++) begin
+    for (int stage = FORWARD_FIRST; stage <= TRACK_LAST; stage++) begin
+      forward_q[stage].valid = late_q[stage].valid && late_q[stage].report_applied
+          && !late_q[stage].report.new_ack;
+      forward_q[stage].slot = late_q[stage].slot;
+      forward_q[stage].effect = late_q[stage].effect;
+    end
+    for (int stage = TRACK_LAST + 1; stage <= FORWARD_LAST; stage++) begin
       forward_q[stage] = forward_data_q[stage];
       forward_q[stage].valid = forward_valid_q[stage];
     end

@@ -11,8 +11,7 @@ module wptr_order_resolve
     input  order_history_t  history    [              HISTORY_FIRST:HISTORY_LAST],
     input  live_count_t     untouched,
     output order_view_t     view_e,
-    output order_late_t     late_e,
-    output order_forward_t  forward_e
+    output order_late_t     late_e
 );
 
   // Distances from a transaction at E to the entries it checks. An order
@@ -179,11 +178,6 @@ module wptr_order_resolve
     report_effect.clear_replace = report_ends || track_s6.report.replace_ack
         || track_s6.report.replace_reject;
   end
-
-  assign forward_e.valid = track_s6.valid && track_s6.kind == CLASS_REPORT && report_applied
-      && !track_s6.report.new_ack;
-  assign forward_e.slot = track_s6.slot;
-  assign forward_e.effect = report_effect;
 
   // VIEW
   logic lookup;
