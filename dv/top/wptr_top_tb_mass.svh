@@ -9,6 +9,7 @@ localparam int unsigned MASS_REPORT_RUN = 8;
 localparam int unsigned MASS_ADJACENT_ROUNDS = 80;
 localparam int unsigned MASS_FULL_WINDOW = 128;  // new orders posted and not yet logged
 localparam int unsigned MASS_RING_PERIOD = 1024;
+localparam int unsigned MASS_RUN_ORDERS = 400;
 localparam logic [11:0] MASS_HOST_ACCOUNT = 12'd2;  // cancel-on-disconnect set
 localparam logic [11:0] REG_ARB_STEP_RUN = 12'h02C;
 localparam logic [31:0] MASS_DONE_IRQ = 32'h4;  // IRQ_STATUS[2]
@@ -52,6 +53,12 @@ int unsigned mass_slot_steps[logic [32:0]];  // accepted steps per slot and gene
 int unsigned mass_pairs[string];
 longint mass_strategy_grants[$];
 longint mass_step_grants[$];
+longint mass_port_grants[PORTS][$];
+longint mass_port_ends[PORTS][$];
+longint mass_window_first = 0;
+longint mass_window_last = -1;
+int unsigned mass_sequence_gaps = 0;
+bit mass_flood = 1'b0;
 int unsigned mass_new_decided = 0;
 int unsigned mass_new_accepted = 0;
 
@@ -148,8 +155,14 @@ function automatic void mass_take_audit(input audit_record_t seen);
   item.outcome = seen.info.outcome;
   item.generation = seen.info.generation;
 
-  if (mass_run_window && is_strategy) mass_strategy_grants.push_back(longint'(seen.cycle));
-  if (mass_run_window && is_step) mass_step_grants.push_back(longint'(seen.cycle));
+  if (mass_run_window && longint'(seen.cycle) >= mass_window_first &&
+      (mass_window_last < 0 || longint'(seen.cycle) <= mass_window_last)) begin
+    if (is_strategy) begin
+      mass_strategy_grants.push_back(longint'(seen.cycle));
+      mass_port_grants[seen.info.source[2:0]].push_back(longint'(seen.cycle));
+    end
+    if (is_step) mass_step_grants.push_back(longint'(seen.cycle));
+  end
   if (is_strategy && seen.info.kind == TYPE_NEW) begin
     mass_new_decided++;
     if (seen.info.outcome == REASON_ACCEPTED) mass_new_accepted++;
@@ -194,12 +207,19 @@ function automatic void mass_take_audit(input audit_record_t seen);
   mass_last[slot] = item;
 endfunction
 
-// Records wait in the scoreboard queue for the event horizon, so each is seen here first
+// Records wait in the scoreboard queue for the event horizon, so each is seen here first.
+// The queue is searched from its tail, because new records only ever join there and a
+// scan from the head costs a copy of every waiting record in every cycle.
 always @(posedge clk) begin
   if (mass_tracking) begin
-    foreach (scoreboard.audit_seen[index]) begin
+    automatic int first = scoreboard.audit_seen.size();
+    while (first > 0 && !(mass_first_seen &&
+                          scoreboard.audit_seen[first-1].sequence_number < mass_next_sequence)) begin
+      first--;
+    end
+    for (int index = first; index < scoreboard.audit_seen.size(); index++) begin
       automatic audit_record_t seen = scoreboard.audit_seen[index];
-      if (mass_first_seen && seen.sequence_number < mass_next_sequence) continue;
+      if (mass_first_seen && seen.sequence_number != mass_next_sequence) mass_sequence_gaps++;
       mass_first_seen = 1'b1;
       mass_next_sequence = seen.sequence_number + 64'd1;
       mass_take_audit(seen);
@@ -215,6 +235,10 @@ function automatic void mass_tracking_clear();
   mass_slot_steps.delete();
   mass_strategy_grants.delete();
   mass_step_grants.delete();
+  for (int port = 0; port < PORTS; port++) begin
+    mass_port_grants[port].delete();
+    mass_port_ends[port].delete();
+  end
 endfunction
 
 function automatic void mass_print_pairs(input string test);
@@ -874,60 +898,227 @@ task automatic test_mass_cancel_reject_relink();
   mass_require(scoreboard.model.mass_rejects_raising > 0, "no cancel reject raised a request");
 endtask
 
-// Longest run of cycles between two strategy grants while steps are granted
-function automatic longint mass_longest_gap();
-  longint first_step;
-  longint last_step;
-  longint previous = -1;
-  longint longest = 0;
-  if (mass_step_grants.size() == 0) return -1;
-  first_step = mass_step_grants[0];
-  last_step  = mass_step_grants[$];
-  foreach (mass_strategy_grants[index]) begin
-    longint grant = mass_strategy_grants[index];
-    if (previous >= 0 && grant >= first_step && previous <= last_step &&
-      grant - previous > longest) begin
-      longest = grant - previous;
-    end
-    previous = grant;
-  end
-  return longest;
+// STEP RUN BOUND
+// Malformed reports keep every report port busy, so that reports take 8 of
+// every 9 cycles and the walker always has a step waiting at the ninth.
+function automatic record_t mass_flood_report(input int venue, input int unsigned number);
+  ingress_record_t record = report_record(
+      TYPE_ACK, '0, '0, '0, 64'd0, 40'd0, {32'(venue), 32'h8000_0000 | 32'(number)}
+  );
+  record.beats[0][8] = 1'b1;  // side must be zero in a report
+  return record.beats;
 endfunction
 
-task automatic mass_run_bound(input int unsigned step_run);
+for (genvar venue = 0; venue < VENUES; venue++) begin : g_mass_flood
+  int unsigned number = 0;
+  initial begin
+    forever begin
+      if (!mass_flood) begin
+        @(negedge clk);
+      end else begin
+        g_venue[venue].u_venue.u_source.send_record(mass_flood_report(venue, number));
+        number++;
+      end
+    end
+  end
+end
+
+// Strategy records as the ports take them
+always @(posedge clk) begin
+  if (rst_n && mass_run_window) begin
+    for (int port = 0; port < PORTS; port++) begin
+      if (s_strategy_tvalid[port] && s_strategy_tready[port] && s_strategy_tlast[port]) begin
+        mass_port_ends[port].push_back(longint'(cycle_now));
+      end
+    end
+  end
+end
+
+function automatic int unsigned mass_ends_upto(input int port, input longint limit);
+  int unsigned low = 0;
+  int unsigned high = mass_port_ends[port].size();
+  while (low < high) begin
+    int unsigned middle = (low + high) / 2;
+    if (mass_port_ends[port][middle] <= limit) low = middle + 1;
+    else high = middle;
+  end
+  return low;
+endfunction
+
+function automatic int unsigned mass_grants_before(input int port, input longint limit);
+  int unsigned low = 0;
+  int unsigned high = mass_port_grants[port].size();
+  while (low < high) begin
+    int unsigned middle = (low + high) / 2;
+    if (mass_port_grants[port][middle] < limit) low = middle + 1;
+    else high = middle;
+  end
+  return low;
+endfunction
+
+// A record whose last beat is taken in cycle t can be sequenced from t + 2
+function automatic bit mass_waiting(input int port, input longint cycle);
+  return mass_ends_upto(port, cycle - 2) > mass_grants_before(port, cycle);
+endfunction
+
+// Waiting and outside the two-cycle pause after its own grant
+function automatic bit mass_eligible(input int port, input longint cycle);
+  return mass_waiting(port, cycle) &&
+      mass_grants_before(port, cycle) == mass_grants_before(port, cycle - 2);
+endfunction
+
+function automatic bit mass_any_waiting(input longint cycle);
+  for (int port = 0; port < PORTS; port++) if (mass_waiting(port, cycle)) return 1'b1;
+  return 1'b0;
+endfunction
+
+function automatic bit mass_any_eligible(input longint cycle);
+  for (int port = 0; port < PORTS; port++) if (mass_eligible(port, cycle)) return 1'b1;
+  return 1'b0;
+endfunction
+
+// Every pair of consecutive strategy grants with a record waiting in
+// between may hold at most the run of steps, and a step beyond the run only
+// in a cycle in which no strategy port is eligible. Strategy records leave
+// only at strategy grants, so a record waiting in the cycle after the first
+// grant waits until the second.
+task automatic mass_run_check(input int unsigned step_run, input int unsigned steps_wanted);
   /*verilator no_inline_task*/
-  longint bound = (longint'(step_run) + 1) * (longint'(MASS_REPORT_RUN) + 1);
-  longint longest;
-  u_host.write_ok(REG_ARB_STEP_RUN, 32'(step_run));
-  for (int port = 0; port < PORTS; port++) mass_post_orders(port, 160, 4, 1);
-  mass_wait_sent();
-  mass_wait_venues();
-  for (int port = 0; port < PORTS; port++) mass_saturate[port] = 1'b1;
-  wait_cycles(100);
-  mass_strategy_grants.delete();
-  mass_step_grants.delete();
-  mass_run_window = 1'b1;
-  mass_write(mass_command(3'd0, 1'b1, 1'b1, 12'd4), 2'b00);
-  mass_wait_idle($sformatf("ARB_STEP_RUN %0d", step_run));
-  wait_cycles(2 * EVENT_HORIZON + 60);
-  mass_run_window = 1'b0;
-  for (int port = 0; port < PORTS; port++) mass_saturate[port] = 1'b0;
-  mass_wait_sent();
-  longest = mass_longest_gap();
+  int unsigned allowed = (step_run == 0) ? 1 : step_run;
+  longint gap_bound = (longint'(allowed) + 1) * (longint'(MASS_REPORT_RUN) + 1);
+  int unsigned step_index = 0;
+  int unsigned checked = 0;
+  int unsigned most_steps = 0;
+  int unsigned at_bound = 0;
+  int unsigned unwaited = 0;
+  int unsigned over = 0;
+  int unsigned long_gaps = 0;
+  longint longest = 0;
+
+  for (int port = 0; port < PORTS; port++) begin
+    for (int index = 0; index < mass_port_grants[port].size(); index++) begin
+      if (!mass_waiting(port, mass_port_grants[port][index])) unwaited++;
+    end
+  end
+
+  for (int index = 1; index < mass_strategy_grants.size(); index++) begin
+    longint first = mass_strategy_grants[index-1];
+    longint second = mass_strategy_grants[index];
+    int unsigned steps = 0;
+    while (step_index < mass_step_grants.size() && mass_step_grants[step_index] <= first) begin
+      step_index++;
+    end
+    if (!mass_any_waiting(first + 1)) continue;
+    for (
+        int unsigned next = step_index;
+        next < mass_step_grants.size() && mass_step_grants[next] < second;
+        next++
+    ) begin
+      if (steps >= allowed && mass_any_eligible(mass_step_grants[next])) begin
+        if (over < 10) begin
+          note($sformatf(
+               "ARB_STEP_RUN %0d: step %0d after the strategy grant in cycle %0d granted in cycle %0d",
+               step_run,
+               steps + 1,
+               first,
+               mass_step_grants[next]
+               ));
+        end
+        over++;
+      end
+      steps++;
+    end
+    checked++;
+    if (steps > most_steps) most_steps = steps;
+    if (steps >= allowed) at_bound++;
+    if (second - first > longest) longest = second - first;
+    if (second - first > gap_bound) long_gaps++;
+  end
+
   note($sformatf(
-       "ARB_STEP_RUN %0d: %0d steps, %0d strategy grants, longest gap %0d cycles, bound %0d",
+       "ARB_STEP_RUN %0d: %0d steps, %0d strategy grants, %0d gaps with a record waiting, %0d of them at %0d steps, at most %0d steps, longest gap %0d cycles (bound %0d)",
        step_run,
        mass_step_grants.size(),
        mass_strategy_grants.size(),
+       checked,
+       at_bound,
+       allowed,
+       most_steps,
        longest,
-       bound
+       gap_bound
        ));
-  mass_require(mass_step_grants.size() >= 500, $sformatf(
-               "only %0d steps in the window", mass_step_grants.size()));
+  mass_require(mass_sequence_gaps == 0, $sformatf(
+               "ARB_STEP_RUN %0d: %0d gaps in the audit sequence, grants lost",
+               step_run,
+               mass_sequence_gaps
+               ));
+  mass_require(unwaited == 0, $sformatf(
+               "ARB_STEP_RUN %0d: %0d strategy grants with no record waiting at the port",
+               step_run,
+               unwaited
+               ));
+  mass_require(mass_step_grants.size() >= steps_wanted, $sformatf(
+               "ARB_STEP_RUN %0d: %0d steps in the window, %0d expected",
+               step_run,
+               mass_step_grants.size(),
+               steps_wanted
+               ));
+  mass_require(checked >= 10, $sformatf(
+               "ARB_STEP_RUN %0d: only %0d gaps checked", step_run, checked));
   mass_require(
-      longest > 0 && longest <= bound, $sformatf(
-      "ARB_STEP_RUN %0d: %0d cycles between strategy grants, bound %0d", step_run, longest, bound
+      over == 0, $sformatf(
+      "ARB_STEP_RUN %0d: %0d steps beyond the run with a strategy port eligible", step_run, over
       ));
+  mass_require(long_gaps == 0, $sformatf(
+               "ARB_STEP_RUN %0d: %0d gaps over %0d cycles, longest %0d",
+               step_run,
+               long_gaps,
+               gap_bound,
+               longest
+               ));
+  mass_require(most_steps == allowed, $sformatf(
+               "ARB_STEP_RUN %0d: at most %0d steps between strategy grants, the run is %0d",
+               step_run,
+               most_steps,
+               allowed
+               ));
+endtask
+
+// One walk of session 0 over MASS_RUN_ORDERS orders while every strategy
+// and report port is saturated
+task automatic mass_run_bound(input int unsigned step_run);
+  /*verilator no_inline_task*/
+  logic [11:0] account = 12'd4;
+  u_host.write_ok(REG_ARB_STEP_RUN, 32'(step_run));
+  mass_orders[0].delete();
+  mass_post_orders(0, MASS_RUN_ORDERS, int'(account), 1);
+  mass_wait_sent();
+  mass_wait_venues();
+
+  for (int port = 0; port < PORTS; port++) begin
+    mass_port_ends[port].delete();
+    mass_port_grants[port].delete();
+  end
+  mass_strategy_grants.delete();
+  mass_step_grants.delete();
+  mass_sequence_gaps = 0;
+  mass_window_first = longint'(cycle_now);
+  mass_window_last = -1;
+  mass_run_window = 1'b1;
+  for (int port = 0; port < PORTS; port++) mass_saturate[port] = 1'b1;
+  mass_flood = 1'b1;
+  wait_cycles(200);
+
+  mass_write(mass_command(3'd0, 1'b1, 1'b0, account), 2'b00);
+  mass_wait_idle($sformatf("ARB_STEP_RUN %0d", step_run));
+  mass_window_last = longint'(cycle_now);
+  mass_flood = 1'b0;
+  for (int port = 0; port < PORTS; port++) mass_saturate[port] = 1'b0;
+  mass_wait_sent();
+  wait_cycles(2 * EVENT_HORIZON + MASS_RING_PERIOD + 60);
+  mass_run_window = 1'b0;
+
+  mass_run_check(step_run, MASS_RUN_ORDERS);
   mass_wait_venues();
 endtask
 
@@ -935,6 +1126,7 @@ task automatic test_mass_step_run_bound();
   /*verilator no_inline_task*/
   mass_setup();
   mass_venues(2, 0, 0, 0);
+  mass_run_bound(0);
   mass_run_bound(1);
   mass_run_bound(255);
   mass_finish("mass_step_run_bound");
