@@ -60,8 +60,8 @@ Verilator 5.052, slang and Yosys with `read_slang`.
   run ends with a line `N passed, N failed`.
 - `make test TESTS="fifo top_smoke"` runs a subset.
 - `make test-long` runs the top-level tests of `dv/top/tests_long`, which
-  are too long for `make ci` (the client-ID churn at 131,072 live orders
-  runs for about 12 minutes), with a time-out of 7,200 s per run.
+  are too long for `make ci` (the mass-cancel walk over 131,072 live
+  orders runs for about 11 minutes), with a time-out of 7,200 s per run.
 - `make lint` runs `verilator --lint-only -Wall` and slang on every top in
   `LINT_TOPS`, `wptr_top` included, with the log of each top in
   `build/lint/<top>.out`. Waivers are in `rtl/lint_waivers.vlt` with their
@@ -194,6 +194,7 @@ assertions on, from random initial state, on fixed seeds.
 | Formal proofs (FIFO, free list, egress credits, arbiter progress and pause, arbiter hold, step run and class progress) | pass | 5 proofs and 5 covers pass, 137 s in all | `make formal` |
 | Covered orders left live when a mass-cancel or disconnect request finishes | none | none in any `top_mass_*` test, checked against the model at every fall of busy | `make test TESTS=top_mass_all_links` and the other `top_mass_*` tests |
 | Steps next to strategy transactions on one order, seed 1 | each case of the specification occurs | step then cancel 5, cancel then step 3, ending fill then step 4, step on a replace-pending order 46, step then replace 1 | `make test TESTS=top_mass_step_meets_strategy` |
+| Steps between two strategy grants while a strategy record waits, every report port busy, seed 1 | at most `ARB_STEP_RUN` (0 counts as 1) | `ARB_STEP_RUN` 0 and 1: 1 step in 400 of 423 gaps, longest gap 18 cycles (bound 18). `ARB_STEP_RUN` 255: 255 steps in one gap of 2,304 cycles (bound 2,304) | `make test TESTS=top_mass_step_run_bound` |
 | Strategy transactions whose audit record was dropped on a full ring, at line rate | placed in their sequencing cycle | every written strategy record sequenced in the earliest cycle the arbitration allows, so dropped ones are placed by the same rule | `make test TESTS=top_ring_full_traffic` |
 | Read of `FAIL_CLOSED` accepted after a clear's write response | cleared flag | B 3 cycles after the handshake (every other write 1 cycle), every read after B returned 0 on quiet runs, and under traffic none returned 1 before the ring could have filled again | `make test TESTS=top_fail_closed_clear SEEDS="1 2 3 4"` |
 | Counters against the testbench's own counts | equal | every counter equal at the end of every top-level test | `make test` (every `top_*` test) |
@@ -295,17 +296,17 @@ per RAM is in `doc/architecture.rst`.
 - The buffered estimate takes every wire as zero and adds buffers that are
   not driven by timing, so it is optimistic for the macro nets and slightly
   pessimistic elsewhere (arith loses 163 ps against its raw figure).
-- `top_mass_walk_full`, a walk over 131,072 live orders on every venue, is
-  in `dv/top/tests_long` and has never run to its end. The walk needs about
-  1.2 million cycles. The earlier runs were slowed by the AXI4-Lite and load
-  BFMs, whose reset watchers outlived their accesses and made each access
-  cost more than the last; that is fixed, and the test now waits on the
-  done interrupt, but the test was not run again. The client-ID churn passed
-  on seeds 1 and 2.
-- `top_mass_step_run_bound` does not bring steps near their bound. The
-  walker issues about one step every 7 cycles, so the longest gap between
-  strategy grants was 4 cycles at `ARB_STEP_RUN` 1 (bound 18). The bound is
-  checked by the `arbiter` unit test and the `prove_steps` proof.
+- `top_mass_walk_full` (in `dv/top/tests_long`) passes on seed 1. It fills
+  the order table with 131,072 orders in 262,000 cycles, and the eight
+  disconnect walks then take 656,000 cycles (5.0 cycles per order), 927,781
+  cycles in all. `make test TESTS=top_mass_walk_full TEST_TIMEOUT=7200` took
+  7 min 2 s on the shared machine (296 s of CPU), and 11 min 23 s (283 s of
+  CPU) in a run under heavier load, well inside the 7,200 s of
+  `make test-long`. A `perf` profile of the run puts most of the time in the
+  RTL evaluation and 12 to 16% in copying the sampled values of the
+  free-list checker's two 131,072-entry arrays at every evaluation, so the
+  testbench does not limit it. `top_client_id_churn` passed on seed 1 in
+  3 min 17 s (`make test TESTS=top_client_id_churn TEST_TIMEOUT=7200`).
 - A retry walk visits every live order on the venues of its retry set,
   so an order that the first walk stepped is stepped again and logged with
   0x45 while it is cancel-pending. The specification allows it, and it costs
