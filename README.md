@@ -294,7 +294,7 @@ The runs were:
 | Block | Run | Stage reached | Figures |
 |---|---|---|---|
 | `wptr_decision`, shipped sizes | 1 | pin placement | 11,169 pins for 5,072 places on a 492.8 um die edge at 40% utilization |
-| `wptr_decision`, layout sizes | 2 | global routing, stopped | 31,582 cells without taps on a 173.3 um square die, 11,051 pins. After clock-tree synthesis, with placement parasitics: setup +4.7 ps at WC, hold 0.0 ps at BC, recovery +1,513.7 ps at WC and removal +13.2 ps at BC over its 94 reset pins (`make pnr-timing TOP=wptr_decision PNR_STAGE=4_cts`). Global routing still had overflow after 15 of its 30 congestion iterations when the run was stopped. |
+| `wptr_decision`, layout sizes | 2 | global routing, stopped | 31,582 cells without taps on a 173.3 um square die, 11,051 pins. After clock-tree synthesis, with placement parasitics: setup +4.7 ps at WC, hold 0.0 ps at BC, recovery +1,513.7 ps at WC and removal +13.2 ps at BC over its 94 reset pins (`make pnr-timing TOP=wptr_decision PNR_STAGE=4_cts`). Global routing still had overflow after 24 of its 30 congestion iterations when the run was stopped. |
 
 The other units of the queue were not laid out. Only one layout runs at a
 time on the shared machine, and the second decision run held that slot until
@@ -382,7 +382,7 @@ unknown-output check stays with Icarus.
 - No unit is laid out to the end of the flow, so the layout requirement
   (every net routed, no DRC violation, no negative setup slack at WC or hold
   slack at BC) is unmet for every block. The second `wptr_decision` run
-  stopped in global routing with overflow left after 15 of 30 congestion
+  stopped in global routing with overflow left after 24 of 30 congestion
   iterations. Its best figures are +4.7 ps setup and 0.0 ps hold slack after
   clock-tree synthesis, unrouted. Its 11,051 pins sit one track apart on M4
   and M5 around a 173 um die, which is the likely cause of the congestion.
