@@ -159,9 +159,9 @@ module wptr_order_free_formal
     // array, and a stack read waits there a cycle before it is read out.
     for (int index = 0; index < SLOTS; index++) begin
       stack_entry = u_free.u_stack_ram.g_flops.memory_q[index];
-      if (u_free.u_stack_ram.g_flops.array_write_enable &&
-          u_free.u_stack_ram.g_flops.array_write_address == SLOT_BITS'(index)) begin
-        stack_entry = u_free.u_stack_ram.g_flops.array_write_data;
+      if (u_free.u_stack_ram.g_flops.array_write.valid &&
+          u_free.u_stack_ram.g_flops.array_write.address == SLOT_BITS'(index)) begin
+        stack_entry = u_free.u_stack_ram.g_flops.array_write.data;
       end
       if (index < int'(u_free.stack_count_q) && stack_entry[ENTRY_W-1-:SLOT_BITS] == tag) begin
         tag_copies   = tag_copies + 1'b1;
@@ -170,7 +170,7 @@ module wptr_order_free_formal
     end
 
     if (u_free.read_valid_q[0] && u_free.u_stack_ram.g_flops.memory_q[
-        u_free.u_stack_ram.g_flops.array_read_address][ENTRY_W-1-:SLOT_BITS] == tag) begin
+        u_free.u_stack_ram.g_flops.array_read.address][ENTRY_W-1-:SLOT_BITS] == tag) begin
       tag_copies   = tag_copies + 1'b1;
       tag_returned = 1'b1;
     end
@@ -214,12 +214,12 @@ module wptr_order_free_formal
                    u_free.u_stack_ram.array_read_enable == u_free.read_valid_q[0]);
 
   assert property (@(posedge clk) !rst_n || !u_free.read_valid_q[0] ||
-                   COUNT_BITS'(u_free.u_stack_ram.g_flops.array_read_address) ==
+                   COUNT_BITS'(u_free.u_stack_ram.g_flops.array_read.address) ==
                    u_free.stack_count_q);
 
-  assert property (@(posedge clk) !rst_n || !u_free.u_stack_ram.g_flops.array_write_enable ||
+  assert property (@(posedge clk) !rst_n || !u_free.u_stack_ram.g_flops.array_write.valid ||
                    (!u_free.read_valid_q[0] && (u_free.stack_count_q == '0 ||
-                    COUNT_BITS'(u_free.u_stack_ram.g_flops.array_write_address) ==
+                    COUNT_BITS'(u_free.u_stack_ram.g_flops.array_write.address) ==
                     u_free.stack_count_q - 1'b1)));
 
   // Stack reads start only once the never-used slots are spent
