@@ -203,7 +203,7 @@ alone would give. The reads are placed so that every result keeps its stage:
   latency of 1, so the ways arrive at stage 3. The compare is not
   registered, and its slot goes straight to the storage RAMs.
 - The creation and state words are presented at stage 3 with a read latency
-  of 2, so they arrive at E (stage 6).
+  of 2, so they arrive in time for E (stage 7).
 - The free-list stack takes a read latency of 1, so a stack read arrives two
   cycles after it is presented.
 - The update valid bits are presented at stage 18 and arrive at stage 20.

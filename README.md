@@ -119,7 +119,7 @@ Verilator 5.052, slang, Yosys with `read_slang` and SymbiYosys.
   line it cannot parse fails it.
 - `make gate-netlist` synthesizes the whole gate at the reduced sizes of
   `WPTR_LAYOUT_SIZES` into one netlist with the flow's synthesis step. It is
-  a large synthesis, so it runs under the shared lock like the top build.
+  a large synthesis.
 - `make gate-reset` runs that netlist in Icarus on the ASAP7 cell models from
   unknown state. It fails if a ready is not low in the init sweep, or if any
   valid, ready, last, interrupt or AXI response output is unknown in any of
@@ -158,7 +158,9 @@ assertions on, from random initial state, on fixed seeds.
   two-choice insertion, order storage split by writer, free-list stack with
   a never-used counter and prefetched slots, stage E forwarding of report
   effects, young-order matches, cancel and replace pending states, report
-  checks (epoch, generation, echo, age), overfill.
+  checks (epoch, generation, echo, age), overfill. Every RAM of the unit
+  takes its inputs through registered copies, and the pipeline resets only
+  its valid and control bits.
 - Session order lists: per-session doubly linked lists updated after D with
   forwarding, with a walker read port. The next and prev RAMs take their
   inputs through registered copies, one per group of 16 macros.
@@ -171,7 +173,9 @@ assertions on, from random initial state, on fixed seeds.
 - Position and exposure store: 2 x 32,768 buckets x 4 ways with two-choice
   insertion, open buy, open sell and net position, level open-notional sums,
   every limit checked against headroom for both outcomes of the transaction
-  ahead, entries freed when empty.
+  ahead, entries freed when empty. The ways, valid words and level sums take
+  their inputs through registered copies, and the stage-21 merge, vote and
+  update are formed for both outcomes of the transaction in stage 22.
 - Arithmetic: exact 166-bit notional products from radix-4 Booth rows in
   one carry-save tree each, overflow at the 128-bit edge,
   lot and tick divisibility, tick bands, collar and staleness, order
@@ -196,6 +200,9 @@ assertions on, from random initial state, on fixed seeds.
   rejects of disconnected sessions and `MASS_CANCEL` writes, one walk at a
   time over the session lists, steps with their venue credit reserved at
   grant, and a held arbitration cycle for a list read that waits.
+- RAM wrappers: fakeram and fakeregfile tiling with optional registered
+  input copies, at most 16 macros per copy, and the read data picked by row
+  select modules of one shape, kept as their own hierarchy in synthesis.
 - Reference model: the serial machine of the specification, with its own
   self-test, driving the top-level scoreboard.
 
@@ -207,7 +214,8 @@ assertions on, from random initial state, on fixed seeds.
 | Sequencing to first output beat, every output of every top-level test whose port held nothing older | fixed | 24 cycles | every `top_*` test (scoreboard check) |
 | Sustained decisions, 8 ports, 10% same key as the transaction before | 1 per cycle | 1.0000 per cycle over 3,170 cycles, 11.28% same key, no idle cycle with a record waiting, 0.00% venue busy | `make test TESTS=top_line_rate` |
 | Orders decided after a KILL write or a link drop | blocked within 4 cycles | every decision equals the model's, which blocks every order decided 2 or more cycles after the event | `make test TESTS=top_kill_pipeline` |
-| Live orders with no index-full reject, 131,072 live then 16,384 cycles of churn | 131,072 | 131,072 live, the next new order rejected as order table full, 4,092 slots reused at the right generation, no index-full reject | `make test-long` (`top_client_id_churn`) |
+| Live orders with no index-full reject, 131,072 live then 16,384 cycles of churn | 131,072 | 131,072 live, the next new order rejected as order table full, 4,096 slots reused at the right generation, no index-full reject, 149 s | `make test-long` (`top_client_id_churn`) |
+| Orders left live after a disconnect of every session over a full table | none | 131,072 steps accepted over 8 walks (about 5 cycles an order), 0 orders left live, 928,000 cycles in 365 s | `make test-long` (`top_mass_walk_full`) |
 | Commit between two consecutive orders | no lost cycle | 128 of 128 transaction pairs around the switch in consecutive cycles, first new-bank transaction 2 cycles after the write | `make test TESTS=top_commit_no_gap` |
 | Arithmetic latency, every type and operand | fixed | 12 cycles | `make test TESTS=arith` |
 | Formal proofs at small sizes, one job per task (table below) | every task passes | 9 proofs and 9 covers pass, 5 unbounded, 2 by k-induction and 2 bounded, longest task 339 s, 6 min 43 s in all with 3 jobs on a machine at a load of 24 on 8 cores | `make -j3 formal` |
@@ -288,10 +296,37 @@ take their inputs through the wrappers' `INPUT_REGISTER` copies, one per
 group of 16 macros, where one register drove 352 macro address pins
 (-19,638.9 ps, now 504.3 ps).
 
-The rate limiter reads its account state RAM through the `INPUT_REGISTER`
-copies as well. Its row above is from after that change, with the worst path
-from `decision_rate_accept_s22` into the D-1 TAT register of the account
-bucket. It was 45,470 cells and 616.5 ps before.
+This release moves the RAMs of `wptr_order` (storage, client-ID index and
+its valid bits, free list), `wptr_order_links`, `wptr_position` and
+`wptr_rate` behind the `INPUT_REGISTER` copies, with their reads presented
+one stage earlier, and splits the wrappers' row select into kept modules of
+one shape. `make synth-units` was not run again after these changes, so the
+linked-gate figures above are from before them, and the rows of
+`wptr_order_links`, `wptr_order` and `wptr_position` describe the earlier
+RTL. The `wptr_rate` row was measured after its RAM change but before the
+row-select change of the wrappers, with the worst path from
+`decision_rate_accept_s22` into the D-1 TAT register of the account bucket
+(45,470 cells and 616.5 ps before).
+
+The position paths were timed at reduced size on the RTL before this
+release (`make synth TOP=wptr_position SYN_PARAMS="BUCKETS 2048"`, 226,044
+cells, worst -932.3 ps). The two paths that failed there were restructured,
+and the headroom module was timed again on its own.
+
+| Path, reduced size, RTL before this release | Start and end | WC slack, raw |
+|---|---|---|
+| Stage-21 update loop | `decision_position_accept_s22` to `post_s22` | -391.2 ps |
+| Stage-19 headroom, report term | `arith_decision_result_s19` to `u_headroom.headroom_s20` | -932.3 ps |
+| Stage-19 headroom, extra notional | `order_position_op_s19` to `headroom_s20` | -536.8 ps |
+| Stage-20 vote | accept to `position_decision_vote_s21` | -476.8 ps |
+| Worst internal | bucket address to the ways wrapper's bypass | -485.3 ps |
+
+After the change the replace difference, its compare, the extra-notional
+clamp and the report term are formed at stage 20 from registers, and
+`make synth TOP=wptr_position_headroom` gives +192.2 ps from its inputs
+(-512.6 ps before). The stage-21 merge, vote and update are formed for both
+outcomes of the transaction in stage 22, so the accept drives only the last
+multiplexers, but that change has no timing figure yet.
 
 The stage-7 operand logic of `wptr_decision` is the longest path in logic
 depth, about 35 cells from `order_decision_view_s7` to the operands of
@@ -349,8 +384,7 @@ The runs were:
 | `wptr_decision`, layout sizes | 2 | global routing, stopped | 31,582 cells without taps on a 173.3 um square die, 11,051 pins. After clock-tree synthesis, with placement parasitics: setup +4.7 ps at WC, hold 0.0 ps at BC, recovery +1,513.7 ps at WC and removal +13.2 ps at BC over its 94 reset pins (`make pnr-timing TOP=wptr_decision PNR_STAGE=4_cts`). Global routing still had overflow after 24 of its 30 congestion iterations when the run was stopped. |
 
 The other units of the queue were not laid out. Only one layout runs at a
-time on the shared machine, and the second decision run held that slot until
-every run had to stop.
+time, for memory, and the second decision run took the time there was.
 
 | Block | Reason |
 |---|---|
@@ -363,10 +397,10 @@ hold slack at BC and no DRC violation.
 
 ### Gate-level simulation
 
-Neither gate-level check has run. `make gate-netlist` waited 91 minutes for
-the shared lock behind other large builds and was withdrawn, because the
-Icarus run of about 4,600 cycles of the whole gate after it could not have
-ended in the time left.
+Neither gate-level check has run, because `make gate-netlist` was not run.
+Icarus simulated the 30,000-cell decision netlist at about 41 cycles a
+second, so the about 4,600 cycles of the reset check on the whole gate are
+expected to take about 50 minutes.
 
 The top testbench does not compile in Icarus, which has no unpacked
 structs, so `make gate-smoke` uses Verilator, which reads the UDPs of the
@@ -375,36 +409,50 @@ unknown-output check stays with Icarus.
 
 ## Known issues
 
-- Timing of the whole gate is not closed; this was the second attempt.
-  `wptr_order_links` failed before placement by -40,199.6 ps on one gate that
-  drove the address pins of its 2,048 next-link macros, and met with
-  1,029.7 ps once that net was buffered (`make synth-buffered`). Its RAMs now
-  take their inputs through the wrappers' `INPUT_REGISTER` copies, with the
-  reads presented one stage earlier, but `make synth TOP=wptr_order_links`
-  has not been run on the new RTL, so its row in the synthesis table and the
-  linked gate figures are from before the change.
-- `make synth` of `wptr_order` and `wptr_position` did not finish. Both ran
-  for 2 h 50 min on the shared machine, 2 h 20 min of it in ABC mapping, and
-  were stopped to free memory for the final test run, so the gate was linked
-  with them as black boxes, and the chain from `wptr_order` through the decision operands into
-  `wptr_arith` was not timed. Their RAMs (15,424 and 8,308 macros) have
-  address nets of the same shape as the list RAMs and are expected to fail
-  the raw figure in the same way. `make synth TOP=wptr_top` (flat) was not
-  run again.
+- Timing of the whole gate is not closed. The RAMs of `wptr_order`,
+  `wptr_order_links`, `wptr_position` and `wptr_rate` now take their inputs
+  through the wrappers' `INPUT_REGISTER` copies, but `make synth-units` and
+  `make synth` of `wptr_order_links`, `wptr_order` and `wptr_position` were
+  not run on the new RTL, so none of those units has a figure after the
+  change and the linked gate has none either. Before it,
+  `wptr_order_links` failed by -40,199.6 ps raw on one gate that drove
+  2,049 macro address pins. The chain from `wptr_order` through the decision
+  operands into `wptr_arith`, and the flat `make synth TOP=wptr_top`, were
+  not timed.
+- Fanout that is expected to fail the raw figure at full size, none of it
+  timed yet:
+  - The stage-3 order storage address comes from the index compare through
+    gates, not from a flop, and drives about 768 input-register copies per
+    address bit.
+  - In `wptr_position` each bucket address bit drives about 256 copy flops,
+    and the registered accept of the decision drives about 1,400 multiplexer
+    selects of the two-outcome stage 21.
+  - The session-list next-RAM read address is a multiplexer of unit inputs
+    that feeds 128 copy flops.
+  - Without `INPUT_REGISTER` each 16-bit slice of a wrapper now has its own
+    copy of the row-select register, which adds flops.
+- Whether `make synth` of `wptr_order` (15,424 macros) and `wptr_position`
+  (8,308 macros) now finishes is not known. The row select in kept modules
+  of one shape took the synthesis of one 65,536 x 40 1R1W RAM from 8 min
+  28 s to 2 min 10 s in Yosys (`make synth TOP=wptr_ram_1r1w
+  SYN_PARAMS="DEPTH 65536 WIDTH 40"`), but neither unit was run again.
+- The flops of `wptr_order` rose from 37,553 to 135,989 bits (Yosys
+  `synth -run begin:fine` at full size, flop Q widths summed, at the commit
+  before the last change of the unit). The RAM input copies add 88,290 bits.
+  The pipeline's own flops rose from 28,626 to 38,601, because registers
+  with their own enables are no longer merged with identical copies, and
+  the last change, which reads the young-order and forward windows from the
+  track registers, was not counted. Bits with an asynchronous reset fell
+  from 28,945 to 275.
 - The buffered estimate takes every wire as zero and adds buffers that are
   not driven by timing, so it is optimistic for the macro nets and slightly
   pessimistic elsewhere (arith loses 163 ps against its raw figure).
-- `top_mass_walk_full` (in `dv/top/tests_long`) passes on seed 1. It fills
-  the order table with 131,072 orders in 262,000 cycles, and the eight
-  disconnect walks then take 656,000 cycles (5.0 cycles per order), 927,781
-  cycles in all. `make test TESTS=top_mass_walk_full TEST_TIMEOUT=7200` took
-  7 min 2 s on the shared machine (296 s of CPU), and 11 min 23 s (283 s of
-  CPU) in a run under heavier load, well inside the 7,200 s of
-  `make test-long`. A `perf` profile of the run puts most of the time in the
-  RTL evaluation and 12 to 16% in copying the sampled values of the
-  free-list checker's two 131,072-entry arrays at every evaluation, so the
-  testbench does not limit it. `top_client_id_churn` passed on seed 1 in
-  3 min 17 s (`make test TESTS=top_client_id_churn TEST_TIMEOUT=7200`).
+- The order and position unit tests print how often two transactions met
+  at each forwarding distance but do not fail when a distance is never hit,
+  and the position test counts only repeats of the previous key. The
+  order, position, order_links and mass_cancel unit tests build their RAMs
+  flat, so the macro bypass at the distances where a write meets a read in
+  the same cycle is checked only by the RAM wrapper test.
 - A retry walk visits every live order on the venues of its retry set,
   so an order that the first walk stepped is stepped again and logged with
   0x45 while it is cancel-pending. The specification allows it, and it costs
@@ -418,29 +466,8 @@ unknown-output check stays with Icarus.
   and the 131,072-deep 1R1W arrays take 1,024 register-file macros each,
   which is not a layout anyone would tape out. A full-size layout needs a
   real memory compiler.
-- `make ci` takes longer than its 10-minute aim. `.ci/run` on a clean
-  checkout with an empty HOME and a cold ccache took 20 minutes 21 seconds
-  on 8 cores (lint 29 of 29, test 147 of 147, elab 29 of 29, mutants 34
-  killed and 1 waived). The top-level testbench build took about 15 of
-  those minutes beside the other builds. Built with four jobs and little
-  else running it took 7 minutes 51 seconds, 2 minutes of it in Verilator's
-  conversion (8.9 GB) and most of the rest in the one large test function,
-  which was compiled at `-O0`. These figures predate the `no_inline_task`
-  marking of the top-level testbench tasks, and `make ci` has not been timed
-  again since. The table below gives the top build and the 56 runs of
-  `dv/top/tests` before and after that marking, measured on the shared
-  8-core machine at load averages from 6 to 26, so the CPU times compare
-  better than the wall times.
-
-| Step | Measured by | Inlined tasks | `no_inline_task` |
-|---|---|---|---|
-| Top build, wall time | `make build/test/top/build.status` | 17 min 44 s | 15 min 33 s |
-| Top build, CPU time | same | 1,105 s | 613 s |
-| Top build, largest process | same | 9.1 GB | 0.56 GB |
-| Verilator conversion | same | 189 s, 8.9 GB | 24 s, 0.40 GB |
-| Top-level runs, wall time at `-j3` | `make test` with the 56 runs of `dv/top/tests` | 17 min 45 s | 3 min 46 s |
-| Top-level runs, CPU time | same | 775 s | 243 s |
-
+- `make ci` was timed on 8 cores only (see Measured results). It was not run
+  on 2 cores, so the 90-minute figure for a 2-core machine is not measured.
 - Verilator's manual warns that it cannot schedule the signals that a task
   it does not inline reads or writes outside itself (`IMPURE`), so such a
   simulation may differ from other simulators. Every task of the top-level
@@ -462,15 +489,17 @@ unknown-output check stays with Icarus.
   for one session, at most one order in the list, steps granted within 2
   cycles). Longer lists, all-session requests and disconnects have no bound
   proved, and abc pdr did not finish on the scenario in 600 s.
-- The coverage stage has been run over the unit tests only. The top-level
-  testbench was not built with coverage, because the shared slot for large
-  builds stayed taken, so the figures with the top-level tests, the figures
-  of `rtl/top` and the count of every cover point in
-  `dv/top/wptr_tb_cover.sv` are not known. `dv/coverage/known_low` is
-  empty, so the COVERAGE stage of `make ci` fails on every cover point that
-  the top-level tests leave at zero until a full run has been reviewed and
-  the list filled in. The cost of coverage in the top-level build and runs
-  was not measured either.
+- 33 cover points of `dv/top/wptr_tb_cover.sv` are never hit by the tests
+  of `make ci` and are listed with their reasons in
+  `dv/coverage/known_low`. Most are report checks (epoch, echo and
+  unexpected reports, stale handles) that the venue model never sends, and
+  replace or cancel outcomes (gate closed, stale reference, overflow,
+  position, group and firm limits, venue busy) that no test drives. The
+  others are an order table full (reached only in `make test-long`), two
+  reports or a fill and a replace on one order one or two cycles apart, a
+  fill right after its step, a refused `MASS_CANCEL` write, a table-1 index
+  bucket full, and resets during a report-port 1 transfer and an audit write
+  response.
 - Verilator 5.052 never counts an `if` or `case` arm that returns from a
   function, and it cannot count a constant function, which runs only during
   elaboration. These points are in `dv/coverage/exclusions`.
