@@ -238,7 +238,7 @@ CI_FIRST := $(call ci_targets,$(BUILD)/test/top/build.status \
   $(patsubst %,$(BUILD)/test/%/seed_%,$(LONG_TESTS)))
 
 ci: $(CI_FIRST) $(FORMAL_RESULTS) $(filter $(BUILD)/test/top_%,$(TEST_RESULTS)) $(BUILD_STATUSES) \
-  $(MUTANT_RESULTS) $(TEST_RESULTS) $(LINT_RESULTS) $(ELAB_RESULTS) $(COVERAGE_RESULT)
+  $(MUTANT_RESULTS) $(TEST_RESULTS) $(LINT_RESULTS) $(ELAB_RESULTS)
 	@status=0; \
 	echo "LINT"; scripts/test_summary $(LINT_RESULTS) || status=1; \
 	echo "TEST"; scripts/test_summary $(TEST_RESULTS) || status=1; \
@@ -284,6 +284,11 @@ COVERAGE_BUILD := $(BUILD)/coverage
 COVERAGE_EXCLUSIONS := dv/coverage/exclusions
 COVERAGE_KNOWN_LOW := dv/coverage/known_low
 COVERAGE_RESULT := $(COVERAGE_BUILD)/coverage.result
+
+# The ci rule above is read before this variable is set, so the coverage
+# check joins its prerequisites here.
+ci: $(COVERAGE_RESULT)
+
 COVERAGE_DATS = $(TEST_RESULTS:.result=.dat)
 
 $(BUILD_STATUSES): scripts/coverage.vlt
