@@ -218,30 +218,31 @@ assertions on, from random initial state, on fixed seeds.
 | Orders left live after a disconnect of every session over a full table | none | 131,072 steps accepted over 8 walks (about 5 cycles an order), 0 orders left live, 928,000 cycles in 365 s | `make test-long` (`top_mass_walk_full`) |
 | Commit between two consecutive orders | no lost cycle | 128 of 128 transaction pairs around the switch in consecutive cycles, first new-bank transaction 2 cycles after the write | `make test TESTS=top_commit_no_gap` |
 | Arithmetic latency, every type and operand | fixed | 12 cycles | `make test TESTS=arith` |
-| Formal proofs at small sizes, one job per task (table below) | every task passes | 9 proofs and 9 covers pass, 5 unbounded, 2 by k-induction and 2 bounded, longest task 339 s, 6 min 43 s in all with 3 jobs on a machine at a load of 24 on 8 cores | `make -j3 formal` |
+| Formal proofs at small sizes, one job per task (table below) | every task passes | 9 proofs and 9 covers pass, 5 unbounded, 2 by k-induction and 2 bounded, longest task 115 s in the ci run | `make formal` (in `.ci/run`) |
 | Covered orders left live when a mass-cancel or disconnect request finishes | none | none in any `top_mass_*` test, checked against the model at every fall of busy | `make test TESTS=top_mass_all_links` and the other `top_mass_*` tests |
 | Steps next to strategy transactions on one order, seed 1 | each case of the specification occurs | step then cancel 5, cancel then step 3, ending fill then step 4, step on a replace-pending order 46, step then replace 1 | `make test TESTS=top_mass_step_meets_strategy` |
 | Steps between two strategy grants while a strategy record waits, every report port busy, seed 1 | at most `ARB_STEP_RUN` (0 counts as 1) | `ARB_STEP_RUN` 0 and 1: 1 step in 400 of 423 gaps, longest gap 18 cycles (bound 18). `ARB_STEP_RUN` 255: 255 steps in one gap of 2,304 cycles (bound 2,304) | `make test TESTS=top_mass_step_run_bound` |
 | Strategy transactions whose audit record was dropped on a full ring, at line rate | placed in their sequencing cycle | every written strategy record sequenced in the earliest cycle the arbitration allows, so dropped ones are placed by the same rule | `make test TESTS=top_ring_full_traffic` |
 | Read of `FAIL_CLOSED` accepted after a clear's write response | cleared flag | B 3 cycles after the handshake (every other write 1 cycle), every read after B returned 0 on quiet runs, and under traffic none returned 1 before the ring could have filled again | `make test TESTS=top_fail_closed_clear SEEDS="1 2 3 4"` |
 | Counters against the testbench's own counts | equal | every counter equal at the end of every top-level test | `make test` (every `top_*` test) |
-| Mutants killed | 35 drawn, at most 2 waived | see `dv/mutants/mutants.tsv` | `make mutants` |
-| RTL line and branch coverage, unit tests only (the top-level tests were not run with coverage) | 90% of lines and 90% of branches, per unit and for the gate | every unit 96.2% or more on both (lowest `account`, 51 of 53 branches), gate 604 of 605 lines (99.8%) and 1,284 of 1,288 branches (99.7%) after 44 excluded locations; cover points not run | `make coverage TESTS="<every unit test>"` |
+| Mutants killed | 35 drawn, at most 2 waived | 34 killed, M08 waived as equivalent (see `dv/mutants/mutants.tsv`) | `make mutants` (in `.ci/run`) |
+| `.ci/run` on a clean checkout, empty HOME, cold ccache, 8 cores | 30 minutes or less on 8 cores, 90 minutes or less on 2 | 39 min 57 s on 8 cores (237 min 45 s of CPU): lint 29 of 29, test 147 of 147, elab 29 of 29, mutants 35 of 35, formal 18 of 18, coverage passed (run on its own after the run, see the known issues); 2 cores not run | `.ci/run` |
+| RTL line and branch coverage, every unit and top-level test of `make ci` | 90% of lines and 90% of branches, per unit and for the gate | gate 626 of 626 lines (100.0%) and 1,345 of 1,349 branches (99.7%) after the exclusions of `dv/coverage/exclusions`, lowest `account` (51 of 53 branches, 96.2%); 189 of 222 cover points hit, the other 33 listed in `dv/coverage/known_low` | `make coverage` (in `.ci/run`) |
 
 The formal proofs run at the sizes given in the table. Each time is that of
-the proof task in the run above.
+the proof task in the `.ci/run` above.
 
 | Proof | Size | Property | Kind | Time |
 |---|---|---|---|---|
-| `fifo` | 4 x 3 bits | a watched word leaves in order, counts and flags match | unbounded, abc pdr | 20 s |
-| `order_free` | 12 slots | a slot is never handed out while allocated, and an empty head refills within its wait | k-induction, depth 2 | 156 s |
-| `egress_credit` | gate size | credits, takes and the cancel reserve match a model of the queues | unbounded, abc pdr | 146 s |
-| `arbiter/prove` | runs 3 and 2 | grant shape, hold, pause and strategy progress | unbounded, abc pdr | 93 s |
-| `arbiter/prove_steps` | runs 3 and 2 | step run bound and class progress | unbounded, abc pdr | 14 s |
-| `egress_queue` | 4 ports of 4 records, with their streams | a record pushed for a port leaves that port once and in order, whatever the other ports do | unbounded, abc pdr | 339 s |
-| `audit` | 4-record buffer | a sequenced transaction has its drop counted or its record pushed in stage 22 with its own sequence number, never into a full buffer, and sequencer credits are conserved | k-induction, depth 3 | 11 s |
-| `audit_writer` | 32-record buffer | a buffered record leaves on W once, after every record buffered before it | bounded, depth 12 | 32 s |
-| `mass_cancel` | gate size | a host request for one session, with at most one order in its list, every venue with credit and each step granted within 2 cycles, ends within 34 cycles | bounded, depth 38 | 92 s |
+| `fifo` | 4 x 3 bits | a watched word leaves in order, counts and flags match | unbounded, abc pdr | 5 s |
+| `order_free` | 12 slots | a slot is never handed out while allocated, and an empty head refills within its wait | k-induction, depth 2 | 52 s |
+| `egress_credit` | gate size | credits, takes and the cancel reserve match a model of the queues | unbounded, abc pdr | 54 s |
+| `arbiter/prove` | runs 3 and 2 | grant shape, hold, pause and strategy progress | unbounded, abc pdr | 26 s |
+| `arbiter/prove_steps` | runs 3 and 2 | step run bound and class progress | unbounded, abc pdr | 3 s |
+| `egress_queue` | 4 ports of 4 records, with their streams | a record pushed for a port leaves that port once and in order, whatever the other ports do | unbounded, abc pdr | 115 s |
+| `audit` | 4-record buffer | a sequenced transaction has its drop counted or its record pushed in stage 22 with its own sequence number, never into a full buffer, and sequencer credits are conserved | k-induction, depth 3 | 3 s |
+| `audit_writer` | 32-record buffer | a buffered record leaves on W once, after every record buffered before it | bounded, depth 12 | 11 s |
+| `mass_cancel` | gate size | a host request for one session, with at most one order in its list, every venue with credit and each step granted within 2 cycles, ends within 34 cycles | bounded, depth 38 | 50 s |
 
 The unit holds still from reset until the one request of the `mass_cancel`
 check, so depth 38 covers a request at any time. A bound of 32 cycles fails.
@@ -466,8 +467,22 @@ unknown-output check stays with Icarus.
   and the 131,072-deep 1R1W arrays take 1,024 register-file macros each,
   which is not a layout anyone would tape out. A full-size layout needs a
   real memory compiler.
-- `make ci` was timed on 8 cores only (see Measured results). It was not run
-  on 2 cores, so the 90-minute figure for a 2-core machine is not measured.
+- `make ci` takes 40 minutes on 8 cores, against its aim of 30, and was not
+  run on 2 cores, so the 90-minute target for a 2-core machine is not
+  measured. The longest jobs are `make elab` of `wptr_top` (2,388 s) and of
+  `wptr_order` (2,213 s), almost all of it in the combinational-loop search
+  of Yosys's `check` pass on the flattened netlist. `wptr_order` alone took
+  297 s before the row select of the RAM wrappers was split into kept
+  modules, and the two runs are single jobs that bound the whole stage, so
+  on 2 cores ci is expected to run past 90 minutes. The ci run, with its
+  238 minutes of CPU time, is in the table under Measured results.
+- In the `.ci/run` of the Measured results the COVERAGE stage reported a
+  missing result, because the ci rule was read before the coverage result
+  was named and so did not wait for it. The rule is fixed, and the coverage
+  check was then run on its own in that checkout
+  (`make build/coverage/coverage.result`, which ran the 147 test runs again
+  in 2 min 20 s and passed). The whole `.ci/run` was not repeated with the
+  fix.
 - Verilator's manual warns that it cannot schedule the signals that a task
   it does not inline reads or writes outside itself (`IMPURE`), so such a
   simulation may differ from other simulators. Every task of the top-level
