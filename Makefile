@@ -33,6 +33,10 @@ COVERAGE ?= 1
 COVERAGE_FLAGS ?= --coverage-line --coverage-user scripts/coverage.vlt
 VERILATOR_TEST_FLAGS += $(if $(COVERAGE),$(COVERAGE_FLAGS))
 coverage_file = $(if $(COVERAGE),+verilator+coverage+file+$(BUILD)/test/$(1)/seed_$(2).dat)
+COVERAGE_BUILD := $(BUILD)/coverage
+COVERAGE_EXCLUSIONS := dv/coverage/exclusions
+COVERAGE_KNOWN_LOW := dv/coverage/known_low
+COVERAGE_RESULT := $(COVERAGE_BUILD)/coverage.result
 
 # LINT AND ELAB TOPS
 # A top may carry parameters as top:NAME=VALUE:NAME=VALUE.
@@ -238,7 +242,7 @@ CI_FIRST := $(call ci_targets,$(BUILD)/test/top/build.status \
   $(patsubst %,$(BUILD)/test/%/seed_%,$(LONG_TESTS)))
 
 ci: $(CI_FIRST) $(FORMAL_RESULTS) $(filter $(BUILD)/test/top_%,$(TEST_RESULTS)) $(BUILD_STATUSES) \
-  $(MUTANT_RESULTS) $(TEST_RESULTS) $(LINT_RESULTS) $(ELAB_RESULTS)
+  $(MUTANT_RESULTS) $(TEST_RESULTS) $(LINT_RESULTS) $(ELAB_RESULTS) $(COVERAGE_RESULT)
 	@status=0; \
 	echo "LINT"; scripts/test_summary $(LINT_RESULTS) || status=1; \
 	echo "TEST"; scripts/test_summary $(TEST_RESULTS) || status=1; \
@@ -280,15 +284,6 @@ FORCE:
 # The coverage stage merges the coverage file of every test run in TESTS and
 # checks the line and branch figures of each RTL unit and the cover points of
 # dv/top/wptr_tb_cover.sv against the exclusions and the known-low list.
-COVERAGE_BUILD := $(BUILD)/coverage
-COVERAGE_EXCLUSIONS := dv/coverage/exclusions
-COVERAGE_KNOWN_LOW := dv/coverage/known_low
-COVERAGE_RESULT := $(COVERAGE_BUILD)/coverage.result
-
-# The ci rule above is read before this variable is set, so the coverage
-# check joins its prerequisites here.
-ci: $(COVERAGE_RESULT)
-
 COVERAGE_DATS = $(TEST_RESULTS:.result=.dat)
 
 $(BUILD_STATUSES): scripts/coverage.vlt
